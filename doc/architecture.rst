@@ -1,0 +1,137 @@
+Steinkjer-ACL microarchitecture
+===============================
+
+The block is one pipeline that never stalls. A key accepted in cycle 0 moves
+one stage per cycle and its result is pushed into the result queue at the end
+of stage 37, so it leaves in cycle 38 when the result port is ready. Rule
+memories are read only by keys at fixed stages. Every other cycle of a memory
+is a maintenance slot, used by the initialization sweep, image writes and the
+scrubber.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+   * - ``sk_ingress``
+     - Key port, slot counter, admission credits, input register and
+       normalization (IPv4 mapping, profile range check).
+   * - ``sk_root``
+     - Descriptor banks, select bits, armed bits, default and fail actions,
+       root epoch. Samples all of them with the key at stage 2.
+   * - ``sk_keyline``
+     - Shared key delay line from stage 3 to stage 37, tapped by every tree,
+       the spill bank and the merge. Reports the oldest epoch in flight.
+   * - ``sk_tree``
+     - One tree pipeline: two ``sk_cut`` levels, six ``sk_split`` levels and
+       ``sk_leaf``.
+   * - ``sk_spill``
+     - Spill bank: entries in flops, eight compared per level, shadow and
+       active bits, drain tracking.
+   * - ``sk_merge``
+     - Best of the trees and the spill bank, action read, result format.
+   * - ``sk_resq``
+     - 40-entry result queue with its output register.
+   * - ``sk_update``
+     - Image port, row assembly, region table, bounds checks, commits, epoch
+       reclaim and the maintenance arbiters.
+   * - ``sk_csr``
+     - AXI4-Lite slave and registers.
+   * - ``sk_ecc_mem``
+     - One ECC-protected memory: RAM wrapper, SECDED encoder and decoder,
+       key port, maintenance port, error injection, initialization sweep.
+   * - ``sk_ram_1rw``, ``sk_ram_1r1w``
+     - RAM wrappers that tile large arrays onto ASAP7 macros.
+
+Pipeline
+--------
+
+Stage ``s`` is cycle ``s`` after the key's handshake. The register that holds
+the key during stage ``s`` is ``line[s]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stages
+     - Unit
+     - Work
+   * - 0
+     - ``sk_ingress``
+     - Handshake, key into the input register.
+   * - 1
+     - ``sk_ingress``
+     - IPv4 mapping, profile check.
+   * - 2
+     - ``sk_root``
+     - Root sample: descriptors, spill eligibility, epoch, default and fail
+       actions.
+   * - 3 to 5, 6 to 8
+     - ``sk_cut``
+     - Cut levels 0 and 1: address, read and correct, decode.
+   * - 9 to 26
+     - ``sk_split``
+     - Split levels 0 to 5, three stages each: address, read and correct,
+       compare and child select.
+   * - 27 to 31
+     - ``sk_leaf``
+     - Column rows, read and correct, match eight slots, best of eight in
+       two stages.
+   * - 3 to 18
+     - ``sk_spill``
+     - Eight levels of eight entries, two stages each, with a running best.
+   * - 32, 33
+     - ``sk_merge``
+     - Best of the trees and the spill result.
+   * - 34 to 36
+     - ``sk_merge``
+     - Action address, read and correct, word select.
+   * - 37
+     - ``sk_merge``
+     - Result format, push into the result queue.
+
+A level reads its memory only when the key's pointer names that level. The key
+and its pointer otherwise pass through three registers, and the memory's cycle
+goes to maintenance.
+
+The root-visible state changes at the end of the cycle after the commit point,
+so a key accepted in the commit point's cycle, which samples the root two
+cycles later, sees the new version. The control slave holds every write after
+a commit until that change has happened.
+
+Memories
+--------
+
+Every rule memory is an ``sk_ecc_mem``: the RAM, a SECDED encoder on the write
+path, a decoder on the read path, and an arbiter that grants the maintenance
+port in any cycle in which the key pipeline does not read. Maintenance reads
+return two cycles after their grant.
+
+The maintenance port of each memory is driven by ``sk_update``. It keeps a
+short queue of assembled image rows per memory and serves them ahead of scrub
+reads and rewrites. A request is held until granted. At full admitted load
+every memory has at least one free cycle in every eight.
+
+Arrays of at most 4,096 bits are built from flops. Larger ones are tiled onto
+the ASAP7 one-port ``fakeram7`` macros (rule memories) and the 1R1W
+``fakeregfile`` macros (statistics). Tiling is chosen in the wrappers from the
+depth and width.
+
+Update engine
+-------------
+
+Image bursts are checked at the address handshake against the region table,
+assembled into rows and queued for their memories. The B response waits for
+the last row of its burst to land. Each region counts its rows accepted and not
+yet written, including a handshake in the current cycle, so a commit evaluated
+in that cycle sees them.
+
+A commit is evaluated in one cycle from the profile's descriptor states and the
+region table. At the commit point the new regions go ACTIVE and the old ones
+RETIRING, and one cycle later ``sk_root`` and ``sk_spill`` load the new
+root-visible state. At the second cycle the retired regions become DRAINING
+and record the new epoch. A DRAINING region becomes FREE when the root epoch
+has reached its epoch and no key between stage 3 and stage 34 carries an older
+one.

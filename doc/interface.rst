@@ -1,0 +1,1110 @@
+Steinkjer-ACL interface specification
+=====================================
+
+Steinkjer-ACL classifies one key per accepted beat of its key port against the
+rule set of the key's policy profile and returns, on its result port, the
+matching rule with the lowest priority value together with its action. Every
+result leaves exactly L = 38 cycles after its key was accepted, unless the
+result port applies back-pressure. Rule sets are written through the image port
+into shadow regions and made current by commits on the control port, without
+stopping lookups.
+
+This document defines what is seen at the ports and registers. Everything a
+testbench needs to predict a result, a response or a register value is stated
+here.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``PROFILES``
+     - 1 to 64
+     - 16
+     - Policy profiles. Profile numbers are 0 to ``PROFILES`` - 1.
+   * - ``TREES``
+     - 1 to 4
+     - 4
+     - Tree pipelines, which is also the number of trees per profile.
+   * - ``LEAF_SIZE``
+     - 4 or 8
+     - 8
+     - Rule slots read by one leaf access.
+   * - ``RULES``
+     - 1,024 to 32,768, a power of two
+     - 32,768
+     - Rule capacity and rule ID space.
+   * - ``SPILL``
+     - 16 to 64, a multiple of 8
+     - 64
+     - Spill bank entries.
+   * - ``REGIONS``
+     - 2 to 128
+     - 2 x ``PROFILES``
+     - Regions per tree pipeline.
+
+``TREES`` rounded up to a power of two is written ``T2`` below. The share of one
+tree pipeline is ``S = RULES / T2``.
+
+.. list-table:: Memory depths
+   :header-rows: 1
+
+   * - Memory
+     - Rows
+     - Row contents
+   * - Cut level 0 (per pipeline)
+     - ``S``
+     - one cut word
+   * - Cut level 1 (per pipeline)
+     - ``2 S``
+     - one cut word
+   * - Split levels 0 to 5 (per pipeline, each)
+     - ``S / 8``
+     - one split node
+   * - Leaf (per pipeline)
+     - ``2 S / LEAF_SIZE``
+     - ``LEAF_SIZE`` rule slots, one per column
+   * - Action (shared)
+     - ``RULES / 2``
+     - four action words
+
+Ports
+-----
+
+The block has one clock, ``i_clk`` (425 MHz), and one synchronous active-low
+reset, ``i_rst_n``. All AXI ports follow the AMBA AXI4, AXI4-Lite and
+AXI4-Stream protocol specifications.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``i_key_tvalid``, ``o_key_tready``, ``i_key_tdata``
+     - in, out, in
+     - 1, 1, 384
+     - Key stream slave. One key per beat.
+   * - ``o_res_tvalid``, ``i_res_tready``, ``o_res_tdata``
+     - out, in, out
+     - 1, 1, 64
+     - Result stream master. One result per key, in key order.
+   * - ``i_img_aw*``, ``i_img_w*``, ``o_img_b*`` and ready/valid
+     - slave
+     - data 128, address 40, ID 4
+     - Image port write channels: ``awid``, ``awaddr``, ``awlen``,
+       ``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot``,
+       ``awqos``, ``wdata``, ``wstrb``, ``wlast``, ``bid``, ``bresp``.
+       ``awlock``, ``awcache``, ``awprot`` and ``awqos`` are ignored.
+   * - ``i_img_ar*``, ``o_img_r*`` and ready/valid
+     - slave
+     - data 128, address 40, ID 4
+     - Image port read channels. Every read beat is answered with SLVERR.
+   * - ``i_csr_*``, ``o_csr_*``
+     - slave
+     - data 32, address 16
+     - AXI4-Lite control port. ``awprot`` and ``arprot`` are ignored.
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, level, high while ``INT_STATUS & INT_ENABLE`` is not zero.
+
+Key format
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 127:0
+     - ``src_addr``
+     - Source address. IPv4 in bits 31:0 when ``ipv4`` is set.
+   * - 255:128
+     - ``dst_addr``
+     - Destination address. IPv4 in bits 159:128 when ``ipv4`` is set.
+   * - 271:256
+     - ``src_port``
+     - Source port.
+   * - 287:272
+     - ``dst_port``
+     - Destination port.
+   * - 295:288
+     - ``protocol``
+     - IP protocol.
+   * - 307:296
+     - ``vlan``
+     - VLAN ID.
+   * - 313:308
+     - ``dscp``
+     - DSCP.
+   * - 321:314
+     - ``tcp_flags``
+     - TCP flags.
+   * - 329:322
+     - ``ingress_port``
+     - Ingress port.
+   * - 345:330
+     - ``frame_length``
+     - Frame length in bytes.
+   * - 351:346
+     - ``profile``
+     - Policy profile.
+   * - 367:352
+     - ``tag``
+     - Returned unchanged in the result.
+   * - 368
+     - ``ipv4``
+     - The addresses are IPv4.
+   * - 383:369
+     - reserved
+     - Ignored.
+
+When ``ipv4`` is set, each address is replaced by the IPv4-mapped IPv6 address
+``::ffff:a.b.c.d`` (bits 127:48 zero, bits 47:32 ones, bits 31:0 the IPv4
+address taken from bits 31:0 of the field). Bits 127:32 of the field are
+ignored. All matching is done on the mapped 128-bit addresses, so an IPv4 rule
+is written with a prefix of 96 plus its IPv4 prefix length.
+
+Result format
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``tag``
+     - The key's tag.
+   * - 30:16
+     - ``rule_id``
+     - Winning rule ID. Zero when ``hit`` is clear.
+   * - 31
+     - ``hit``
+     - A rule matched.
+   * - 32
+     - ``spill_hit``
+     - The winning rule is a spill bank entry.
+   * - 33
+     - ``err_uncorrectable``
+     - An uncorrectable memory error was seen on the key's path.
+   * - 34
+     - ``err_bad_key``
+     - The key's profile is not below ``PROFILES``.
+   * - 63:35
+     - ``action``
+     - The action word (below).
+
+.. list-table:: Action word (29 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 1:0
+     - ``verdict``
+     - 0 drop, 1 permit, 2 redirect to inspection queue ``queue``,
+       3 redirect to software.
+   * - 7:2
+     - ``queue``
+     - Inspection queue.
+   * - 8
+     - ``mirror``
+     - Mirror the frame.
+   * - 12:9
+     - ``rate_class``
+     - Rate class.
+   * - 28:13
+     - ``flow_mark``
+     - Flow mark.
+
+The reset value of every action register of the block (fail action and default
+actions) is verdict 3 (redirect to software) with all other fields zero, which
+reads as ``0x00000003``.
+
+Classification
+--------------
+
+A rule has the fields of the table in `Rule fields`_. A key matches a rule when
+every condition holds:
+
+* the top ``src_len`` bits of the key's ``src_addr`` equal those of
+  ``src_value`` (a length of 0 matches every address, a length above 128 reads
+  as 128), and likewise for ``dst_addr`` with ``dst_value`` and ``dst_len``;
+* ``src_port_lo <= src_port <= src_port_hi``, likewise for ``dst_port`` and
+  for ``frame_length`` with ``length_lo`` and ``length_hi``;
+* ``(key & mask) == (value & mask)`` for protocol, VLAN, DSCP, TCP flags and
+  ingress port.
+
+The result of a key is defined by a linear search over the rule-set version of
+its profile that is current in the cycle the key is accepted (see
+`Commits and versions`_). That version consists of the rules of the profile's
+trees, the profile's active spill entries and the profile's default action.
+The winner is the matching rule with the lowest ``priority``, and among equal
+priorities the lowest ``rule_id``. When a spill entry and a tree rule have equal
+priority and equal rule ID, the spill entry wins, so a rule can be patched
+through the spill bank under its own ID. Two tree rules of one profile with
+equal priority and rule ID must carry the same action.
+
+The result is formed by the first case that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``action``
+     - ``hit``
+     - ``spill_hit``
+     - ``rule_id``
+     - Error flags
+   * - ``profile >= PROFILES``
+     - fail action
+     - 0
+     - 0
+     - 0
+     - ``err_bad_key``
+   * - Uncorrectable error on the key's path
+     - fail action
+     - 0
+     - 0
+     - 0
+     - ``err_uncorrectable``
+   * - No rule matches
+     - the profile's default action
+     - 0
+     - 0
+     - 0
+     - none
+   * - A spill entry wins
+     - the entry's action
+     - 1
+     - 1
+     - the entry's rule ID
+     - none
+   * - A tree rule wins
+     - the action word named by the slot
+     - 1
+     - 0
+     - the slot's rule ID
+     - none
+
+The key's path is every node, cut word and leaf slot that its lookup reads in
+any tree, and the action word of a winning tree rule. A single-bit error is
+corrected and changes nothing in the result or its timing. An uncorrectable
+error on a word the lookup does not read has no effect on that key. The fail
+action and the default action are the values current for keys accepted in that
+cycle (see `Control registers`_).
+
+Tree walk
+~~~~~~~~~
+
+Each tree of a profile is named by a root descriptor. The walk visits the
+levels in the fixed order cut 0, cut 1, split 0 to split 5, leaf. A pointer
+names the level that holds its target. A level acts only if the current pointer
+names it, so a tree may skip levels. A pointer that names a level already
+passed, level 0 (none) or a code above 9 gives a miss in that tree. A
+descriptor whose valid bit is clear gives a miss in that tree.
+
+* Cut level: the index is
+  ``((src_addr >> src_shift) & mask(src_bits)) << dst_bits | ((dst_addr >> dst_shift) & mask(dst_bits))``,
+  truncated to 8 bits, where ``mask(n)`` has the low ``n`` bits set, a bit
+  count above 8 reads as 8 and address bits above 127 read as zero. The cut
+  word at row ``(address + index) mod depth`` gives the next pointer and, when
+  that pointer names a cut level, its cut parameters.
+* Split level: the node at row ``address mod depth`` compares the value ``v``
+  of its field with three thresholds and takes child 0 if ``v <= t0``, else
+  child 1 if ``v <= t1``, else child 2 if ``v <= t2``, else child 3. Ports
+  and protocol are compared zero-extended to 128 bits, and field codes 5 to 7
+  give ``v = 0``.
+* Leaf: the pointer's ``address`` is the first slot ``s0`` and its ``count``
+  is the number of slots ``n`` (a count above ``LEAF_SIZE`` reads as
+  ``LEAF_SIZE``). Slots ``s0`` to ``s0 + n - 1`` are searched, modulo the
+  number of slots of the pipeline (``2 S``). A slot takes part only when its
+  valid bit is set. The best matching slot is the tree's result.
+
+Memory image formats
+--------------------
+
+The host builds the trees and writes them as rows. Check bits are computed by
+the block and never supplied by the host. Every field below is unsigned and
+little-endian within the row.
+
+Pointer (24 bits)
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 3:0
+     - ``level``
+     - 0 none, 1 cut 0, 2 cut 1, 3 to 8 split 0 to 5, 9 leaf.
+   * - 19:4
+     - ``address``
+     - Row of the node, or first slot of the leaf.
+   * - 23:20
+     - ``count``
+     - Slots of the leaf. Ignored for other levels.
+
+Cut parameters (22 bits)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 6:0
+     - ``src_shift``
+   * - 10:7
+     - ``src_bits``
+   * - 17:11
+     - ``dst_shift``
+   * - 21:18
+     - ``dst_bits``
+
+Cut word (46 bits, one beat)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits 23:0 hold the pointer and bits 45:24 the cut parameters for the pointer's
+target. Bits 127:46 of the beat are ignored.
+
+Split node (483 bits, four beats)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 2:0
+     - ``field``
+     - 0 ``src_addr``, 1 ``dst_addr``, 2 ``src_port``, 3 ``dst_port``,
+       4 ``protocol``.
+   * - 130:3
+     - ``t0``
+     - Threshold 0.
+   * - 258:131
+     - ``t1``
+     - Threshold 1.
+   * - 386:259
+     - ``t2``
+     - Threshold 2.
+   * - 410:387
+     - ``child0``
+     - Pointer.
+   * - 434:411
+     - ``child1``
+     - Pointer.
+   * - 458:435
+     - ``child2``
+     - Pointer.
+   * - 482:459
+     - ``child3``
+     - Pointer.
+
+Rule fields
+~~~~~~~~~~~
+
+The first 483 bits of a leaf slot and of a spill entry share this layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127:0
+     - ``src_value``
+   * - 135:128
+     - ``src_len``
+   * - 263:136
+     - ``dst_value``
+   * - 271:264
+     - ``dst_len``
+   * - 287:272
+     - ``src_port_lo``
+   * - 303:288
+     - ``src_port_hi``
+   * - 319:304
+     - ``dst_port_lo``
+   * - 335:320
+     - ``dst_port_hi``
+   * - 351:336
+     - ``length_lo``
+   * - 367:352
+     - ``length_hi``
+   * - 375:368
+     - ``proto_value``
+   * - 383:376
+     - ``proto_mask``
+   * - 395:384
+     - ``vlan_value``
+   * - 407:396
+     - ``vlan_mask``
+   * - 413:408
+     - ``dscp_value``
+   * - 419:414
+     - ``dscp_mask``
+   * - 427:420
+     - ``flags_value``
+   * - 435:428
+     - ``flags_mask``
+   * - 443:436
+     - ``ingress_value``
+   * - 451:444
+     - ``ingress_mask``
+   * - 467:452
+     - ``priority``
+   * - 482:468
+     - ``rule_id``
+
+Leaf slot (500 bits, four beats)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits 482:0 are the rule fields, bits 498:483 the action index and bit 499 the
+valid bit. The action index names word ``index mod 4`` of row ``index / 4`` of
+the action memory.
+
+Action row (four words, one beat)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word ``i`` occupies beat bits ``32 i + 28`` to ``32 i``. Bits ``32 i + 31`` to
+``32 i + 29`` are ignored.
+
+Root descriptor (54 bits)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``valid``
+     - The tree exists. When clear, the tree gives a miss and names no
+       region.
+   * - 7:1
+     - ``region``
+     - The region that holds the tree in its pipeline.
+   * - 29:8
+     - cut parameters
+     - Used when the pointer names a cut level.
+   * - 53:30
+     - pointer
+     - The tree's first node.
+
+Spill entry (512 bits)
+~~~~~~~~~~~~~~~~~~~~~~
+
+Bits 482:0 are the rule fields and bits 511:483 the entry's action word. An
+entry has no valid bit of its own. Its owner profile is given when it is
+loaded.
+
+SECDED protection
+~~~~~~~~~~~~~~~~~
+
+Every cut word, split node, leaf slot and action word is stored as one extended
+Hamming codeword: the data bits, then ``r`` check bits with
+``2^r >= data bits + r + 1``, then one overall parity bit. The stored widths
+are 53 (cut word), 493 (split node), 510 (leaf slot) and 36 (action word). An
+action row stores its four codewords side by side, word 0 lowest. Error
+injection (below) names bit positions in this stored row, counted from 0.
+
+Image port
+----------
+
+The image port carries only memory rows. An address names a target memory, a
+tree pipeline, a region and a byte offset.
+
+.. list-table:: Image address
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 39:36
+     - ``target``
+     - 0 cut 0, 1 cut 1, 2 to 7 split 0 to 5, 8 leaf, 9 action.
+   * - 35:34
+     - ``pipeline``
+     - Tree pipeline.
+   * - 33:27
+     - ``region``
+     - Region of that pipeline whose bounds and state apply.
+   * - 26:0
+     - ``offset``
+     - Byte offset within the memory.
+
+Cut and action rows are one 16-byte beat, so ``row = offset / 16``. Split rows
+and leaf slots are four beats, so ``row = offset / 64`` for a split memory. For
+the leaf, ``offset / 64`` is the slot number ``s``, which is written to column
+``s mod LEAF_SIZE`` at row ``s / LEAF_SIZE``. Beat ``k`` of a row carries row
+bits ``128 k + 127`` to ``128 k``. The action target writes the shared action
+memory, and the region named in the address supplies the action range that is
+checked.
+
+A burst is checked once, at its address handshake, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Response
+     - Effect
+   * - ``target`` above 9, ``pipeline >= TREES`` or ``region >= REGIONS``
+     - DECERR
+     - Nothing is written.
+   * - ``awsize`` not 4, ``awburst`` not INCR, offset not on a row
+       boundary, or ``awlen + 1`` not a multiple of the row's beats
+     - SLVERR
+     - Nothing is written.
+   * - Region DRAINING, including a region retired by a commit whose drain has
+       not started
+     - none yet
+     - The address is held (``o_img_awready`` low) until the region is FREE,
+       then checked again.
+   * - Region ACTIVE
+     - SLVERR
+     - Nothing is written.
+   * - Any row of the burst outside the region's bounds for that memory (for
+       the leaf, the row ``s / LEAF_SIZE``)
+     - SLVERR
+     - Nothing is written.
+   * - Otherwise
+     - OKAY, unless a strobe fault follows
+     - Every row is written.
+
+The W beats of a refused burst are accepted and discarded. Within an accepted
+burst, a row with any beat whose ``wstrb`` is not all ones is discarded, and the
+burst ends with SLVERR; the other rows of that burst are written. The B
+response of an accepted burst is sent only after every one of its rows has been
+written into its memory. Responses leave in the order of the address
+handshakes, with the burst's ID. Several bursts can be outstanding. While an
+address is held, no later address is taken.
+
+Every read burst is answered with ``awlen + 1`` beats of SLVERR, data zero,
+RLAST on the last beat, and the burst's ID.
+
+A refused burst (DECERR or SLVERR) increments the image error counter and sets
+``INT_STATUS.IMAGE_ERROR``.
+
+Regions
+-------
+
+Each tree pipeline has ``REGIONS`` regions. A region holds one row range per
+memory of its pipeline (cut 0, cut 1, split 0 to 5, leaf) and one range of the
+shared action memory. A range is given by its first and last row; a range whose
+first row is above its last row is empty. After reset every range is empty and
+every region is FREE.
+
+.. list-table:: Region states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Image writes
+   * - FREE
+     - Named by no current descriptor and read by no key in flight.
+     - Accepted within the bounds.
+   * - ACTIVE
+     - Named by the current descriptor of some (profile, tree).
+     - Refused with SLVERR.
+   * - DRAINING
+     - Retired by a commit, possibly still read by keys in flight.
+     - Held until FREE.
+
+A region becomes ACTIVE at the commit point of the commit that makes it
+current. The region it replaces is DRAINING from that same cycle, and becomes
+FREE once every key accepted before the commit point has passed its last memory
+read, which is at most L cycles after the commit point.
+
+A bounds write is refused (SLVERR, no change) unless the region is FREE and has
+no accepted row that has not yet been written, the last row is below the
+memory's depth (for a non-empty range), and the new range overlaps no non-empty
+range of the same memory held by another region of the same pipeline. For the
+action range the check covers every region of every pipeline, because the
+action memory is shared. An empty range is never an overlap. Bounds are not
+checked against the rows that the trees' pointers name, so a malformed image
+can only misroute its own keys.
+
+Commits and versions
+--------------------
+
+Each (profile, tree) has two descriptor banks and a select bit. A descriptor
+write goes to the bank that is not selected and arms the tree. A commit names a
+profile, a tree mask and a spill flag, and makes the armed descriptors of the
+masked trees, the profile's armed spill entries (when the spill flag is set)
+and the profile's staged default action current, all at once.
+
+A commit is a write to ``COMMIT``. Its B response comes within 8 cycles of the
+write's handshake. The cycle in which B is first offered (``o_csr_bvalid``
+rises) is the commit point, T.
+
+* Every key of the profile accepted in cycle T or later sees the new version.
+  Every key accepted before T sees the old one. This holds for keys accepted
+  in T - 2, T - 1, T and T + 1 alike.
+* A key sees exactly one version: all trees, spill entries and the default
+  action of one commit.
+* The commit is refused, with SLVERR and no change at all, for the first
+  reason that applies:
+
+.. list-table:: Commit status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Reason
+   * - 0
+     - OK
+     - The commit took effect.
+   * - 4
+     - BAD_PROFILE
+     - ``profile >= PROFILES``.
+   * - 5
+     - BAD_MASK
+     - The mask has a bit at or above ``TREES``, or the mask is zero and the
+       spill flag is clear.
+   * - 1
+     - NOT_ARMED
+     - A masked tree has no descriptor written since its last commit.
+   * - 2
+     - REGION_BUSY
+     - An armed descriptor with its valid bit set names a region that is not
+       below ``REGIONS`` or is not FREE.
+   * - 3
+     - ROWS_PENDING
+     - Such a region has an image row that was accepted (its address
+       handshake in an earlier cycle or in the commit's evaluation) and is not
+       yet written.
+
+The precedence is the order of the table rows. A refused commit increments the
+refused-commit counter, records its code in ``COMMIT_STATUS`` and sets
+``INT_STATUS.COMMIT_REFUSED``.
+
+On success the named regions become ACTIVE and the regions of the masked trees'
+previous descriptors become DRAINING, both at T. A descriptor that names the
+region already current for that tree keeps it ACTIVE. A masked tree whose new
+descriptor has its valid bit clear stops matching, and its previous region is
+retired. The armed state of the masked trees is cleared. A commit with a clear
+spill flag leaves the spill bank untouched, and a commit with a zero tree mask
+changes only the spill bank and the default action.
+
+The control port executes no write after a ``COMMIT`` until two cycles after
+its B was first offered. Descriptor writes, spill loads, disarms and
+default-action writes that follow a commit therefore act on the next version.
+
+Spill bank
+----------
+
+The spill bank holds ``SPILL`` entries, each a complete rule with its own
+action, searched beside the trees for every key.
+
+.. list-table:: Spill entry states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FREE
+     - Not active and not draining. It may hold a shadow bit.
+   * - ACTIVE
+     - Matched by keys of its owner profile. Its shadow bit may have been
+       cleared by a disarm.
+   * - DRAINING
+     - Deactivated by a commit, possibly still read by keys in flight.
+
+An entry is written through sixteen staging registers and one ``SPILL_LOAD``
+command, which is refused unless the entry is FREE. The load writes the
+entry's contents, its owner profile and its shadow bit in one cycle.
+``SPILL_DISARM`` clears the shadow bit of an entry. A commit of profile P with
+the spill flag set makes every entry owned by P active exactly when its shadow
+bit is set, and leaves entries owned by other profiles alone. An entry that
+goes from active to inactive is DRAINING and becomes FREE under the same rule
+as a region. A spill rule written with back-to-back control writes is live
+within about 27 cycles of its first staging write.
+
+Control registers
+-----------------
+
+The control port is an AXI4-Lite slave with 32-bit registers at 16-bit byte
+addresses. It accepts one write per cycle and executes writes in order. A
+write whose ``wstrb`` is not ``0xF`` is refused with SLVERR. A write to an
+unmapped address, or a read of one, gets DECERR (read data zero). A write to a
+read-only register gets SLVERR. A refused write changes nothing. A read returns
+the effect of every write whose B was already offered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x534B0100
+     - Block identifier.
+   * - 0x0004
+     - ``CONFIG0``
+     - RO
+     -
+     - [7:0] ``PROFILES``, [11:8] ``TREES``, [15:12] ``LEAF_SIZE``,
+       [23:16] ``SPILL``, [31:24] L.
+   * - 0x0008
+     - ``CONFIG1``
+     - RO
+     -
+     - [16:0] ``RULES``, [24:17] ``REGIONS``.
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``INIT_DONE``, [1] ``UPDATE_IDLE`` (no image burst in progress).
+   * - 0x0020
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - [0] ``COMMIT_REFUSED``, [1] ``IMAGE_ERROR``, [2] ``UNCORRECTABLE``,
+       [3] ``LOG_OVERFLOW``, [4] ``STATS_SATURATED``.
+   * - 0x0024
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Same bits. ``o_irq`` is high while ``INT_STATUS & INT_ENABLE`` is not
+       zero.
+   * - 0x0030
+     - ``FAIL_ACTION``
+     - RW
+     - 0x00000003
+     - [28:0] action word used for bad keys and uncorrectable errors.
+   * - 0x0040
+     - ``COMMIT``
+     - WO
+     -
+     - [5:0] profile, [11:8] tree mask, [16] spill flag. B is OKAY for a
+       commit that took effect and SLVERR for a refused one.
+   * - 0x0044
+     - ``COMMIT_STATUS``
+     - RO
+     - 0
+     - [3:0] code of the last commit, [31:16] refused commits (saturating).
+   * - 0x0050
+     - ``DESC_DATA0``
+     - RW
+     - 0
+     - Staged descriptor bits 31:0.
+   * - 0x0054
+     - ``DESC_DATA1``
+     - RW
+     - 0
+     - Staged descriptor bits 53:32 in [21:0].
+   * - 0x0058
+     - ``DESC_WRITE``
+     - WO
+     -
+     - [5:0] profile, [9:8] tree. Writes the staged descriptor into the
+       shadow bank of (profile, tree) and arms the tree. SLVERR if
+       ``profile >= PROFILES`` or ``tree >= TREES``.
+   * - 0x0060
+     - ``REGION_SELECT``
+     - RW
+     - 0
+     - [6:0] region, [9:8] pipeline, [15:12] memory (0 cut 0, 1 cut 1, 2 to
+       7 split 0 to 5, 8 leaf, 9 action).
+   * - 0x0064
+     - ``REGION_BOUNDS``
+     - RW
+     - 0x00000001
+     - [15:0] first row, [31:16] last row of the selected range. A write is
+       checked as in `Regions`_, and its B comes when the check ends.
+       SLVERR if refused or if the selection is out of range.
+   * - 0x0068
+     - ``REGION_STATE``
+     - RO
+     -
+     - [1:0] state of the selected region (0 FREE, 1 ACTIVE, 2 DRAINING),
+       [31:16] rows accepted and not yet written.
+   * - 0x0080 to 0x00BC
+     - ``SPILL_STAGE0`` to ``SPILL_STAGE15``
+     - RW
+     - 0
+     - ``SPILL_STAGEi`` holds bits ``32 i + 31`` to ``32 i`` of the staged
+       spill entry.
+   * - 0x00C0
+     - ``SPILL_LOAD``
+     - WO
+     -
+     - [5:0] entry, [13:8] owner profile. SLVERR and no effect unless the
+       entry is below ``SPILL`` and FREE and the owner is below ``PROFILES``.
+   * - 0x00C4
+     - ``SPILL_DISARM``
+     - WO
+     -
+     - [5:0] entry. Clears its shadow bit. SLVERR if the entry is not below
+       ``SPILL``.
+   * - 0x00C8
+     - ``SPILL_SELECT``
+     - RW
+     - 0
+     - [5:0] entry shown by ``SPILL_STATE``.
+   * - 0x00CC
+     - ``SPILL_STATE``
+     - RO
+     -
+     - [0] shadow bit, [1] active, [2] draining, [13:8] owner.
+   * - 0x0100 + 4p
+     - ``DEFAULT_ACTION[p]``
+     - RW
+     - 0x00000003
+     - Staged default action of profile p, made current by the next
+       successful commit of p. SLVERR for ``p >= PROFILES``.
+   * - 0x0200 + 4n
+     - ``COUNTER[n]``
+     - RO
+     - 0
+     - 32-bit wrapping event counters, listed below.
+   * - 0x0300
+     - ``SCRUB_CONTROL``
+     - RW
+     - 0
+     - [0] enable, [31:16] interval in cycles between scrub reads of one
+       memory (0 reads as 1).
+   * - 0x0304
+     - ``SCRUB_PASSES``
+     - RO
+     - 0
+     - Completed passes over every row of every memory.
+   * - 0x0310
+     - ``INJECT``
+     - RW
+     - 0
+     - [6:0] memory ID, [16] flip two bits, [31] armed. Writing 1 to [31]
+       arms the injection, which flips bit ``INJECT_POS.POS0`` (and ``POS1``)
+       of the next maintenance write to that memory. [31] clears when the
+       write happens.
+   * - 0x0314
+     - ``INJECT_POS``
+     - RW
+     - 0
+     - [9:0] ``POS0``, [25:16] ``POS1``.
+   * - 0x0320
+     - ``CORR_LAST``
+     - RO
+     - 0
+     - [31] valid, [22:16] memory ID, [15:0] row of the last corrected
+       error. A repeat of the same (memory, row) does not count again.
+   * - 0x0330
+     - ``UE_LOG``
+     - RO
+     - 0
+     - Reading pops the oldest uncorrectable-error entry: [31] valid,
+       [30] found by the scrubber, [22:16] memory ID, [15:0] row.
+   * - 0x0334
+     - ``UE_LOG_STATUS``
+     - RO
+     - 0
+     - [3:0] entries held (at most 8), [31:16] entries lost to a full log
+       (saturating).
+   * - 0x0400
+     - ``STATS_CMD``
+     - WO
+     -
+     - [14:0] rule ID. Snapshots and clears that rule's counters. SLVERR if
+       the rule ID is not below ``RULES``.
+   * - 0x0404
+     - ``STATS_STATUS``
+     - RO
+     - 0
+     - [0] busy, [1] a snapshot is held.
+   * - 0x0408
+     - ``STATS_PACKETS``
+     - RO
+     - 0
+     - Snapshot packet count.
+   * - 0x040C
+     - ``STATS_BYTES_LO``
+     - RO
+     - 0
+     - Snapshot byte count, bits 31:0.
+   * - 0x0410
+     - ``STATS_BYTES_HI``
+     - RO
+     - 0
+     - [7:0] snapshot byte count, bits 39:32.
+   * - 0x0414
+     - ``STATS_FLAGS``
+     - RO
+     - 0
+     - [0] packet counter saturated, [1] byte counter saturated.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - n
+     - Counts
+   * - 0
+     - Keys accepted.
+   * - 1
+     - Results delivered.
+   * - 2
+     - Results with ``hit``.
+   * - 3
+     - Results with ``spill_hit``.
+   * - 4
+     - Results without ``hit`` and without an error flag.
+   * - 5
+     - Results with ``err_uncorrectable``.
+   * - 6
+     - Results with ``err_bad_key``.
+   * - 7
+     - Corrected single-bit errors on key reads and scrub reads.
+   * - 8
+     - Refused image bursts.
+   * - 9
+     - Refused commits.
+   * - 10
+     - Error reports lost because more arrived in one cycle than could be
+       logged.
+
+A ``FAIL_ACTION`` write takes effect for every key accepted in or after the
+cycle in which its B is first offered. A ``DEFAULT_ACTION`` write changes only
+the staged value.
+
+Memory IDs
+~~~~~~~~~~
+
+The memories of pipeline ``p`` have IDs ``16 p + m``: ``m`` is 0 for cut 0,
+1 for cut 1, 2 to 7 for split 0 to 5 and 8 plus the column for the leaf
+columns. The action memory has ID 0x40.
+
+ECC errors and scrubbing
+------------------------
+
+A corrected error on a key read or a scrub read increments counter 7, updates
+``CORR_LAST`` unless it repeats the last (memory, row), and queues a rewrite of
+the corrected row. An uncorrectable error on a key read forces the fail action
+as in `Classification`_, and an uncorrectable error found by a key read or the
+scrubber is pushed into the 8-entry ``UE_LOG`` and sets
+``INT_STATUS.UNCORRECTABLE``. When the log is full, the entry is lost, the loss
+count in ``UE_LOG_STATUS`` increments and ``INT_STATUS.LOG_OVERFLOW`` is set.
+Uncorrectable reports take precedence over corrected ones when several arrive
+in one cycle. A rewrite of a corrected row is dropped if an image row was
+written to that row after the read that found the error.
+
+The scrubber, when enabled, reads every row of every memory in turn, one row of
+each memory per ``SCRUB_CONTROL`` interval, using cycles in which no key reads
+that memory. Image writes take precedence over scrub reads and rewrites.
+
+Statistics
+----------
+
+Each rule ID has a 32-bit packet counter and a 40-bit byte counter. Every
+result with ``hit`` adds one packet and the key's ``frame_length`` bytes to the
+winning rule's counters. A counter that would pass its maximum stays at the
+maximum and sets its saturation flag, which raises
+``INT_STATUS.STATS_SATURATED``. ``STATS_CMD`` takes a snapshot of one rule's
+counters and flags and clears them in one step, so every hit is counted in
+exactly one snapshot. The snapshot registers hold the values until the next
+command. ``STATS_STATUS.busy`` is set until the snapshot is held.
+
+Timing
+------
+
+Admission
+~~~~~~~~~
+
+A free-running slot counter counts 0 to 7 from reset. No key is accepted in
+slot 7, so at most seven keys are accepted in any eight consecutive cycles. A
+key is accepted only when the number of keys accepted whose results have not
+yet been taken from the result port is at most L - 2 = 36 before it.
+``o_key_tready`` is low during reset and until ``STATUS.INIT_DONE`` is set.
+
+Latency
+~~~~~~~
+
+L is 38 cycles. A key accepted in cycle ``a`` has its result offered on the
+result port in cycle ``a + 38`` if every result ahead of it has been taken by
+then. If the result port was ready in every cycle from ``a`` to ``a + 38``, the
+result is taken in cycle ``a + 38``. Back-pressure on the result port stops
+admission through the limit above and never changes the result itself.
+
+Commits, descriptor writes and fail action
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The B response of ``COMMIT`` comes within 8 cycles of the write handshake. A
+key accepted in the commit point's cycle or later sees the new version.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - An image address handshake and a commit naming its region in the same
+       cycle
+     - The commit is refused with ROWS_PENDING.
+   * - A held image write and the drain of its region
+     - The write is checked again in the cycle after the region becomes FREE
+       and is accepted if it passes.
+   * - An image write to a region retired by a commit, in the cycle after the
+       commit point
+     - Held, as for any DRAINING region.
+   * - A scrub rewrite and an image row on the same row
+     - The image row wins. A rewrite whose read came before the image row is
+       dropped.
+   * - A statistics snapshot and a hit on the same rule
+     - The hit is counted either in the snapshot or in the counters that
+       remain, never in both and never in neither. The order is free.
+   * - A spill load and a commit
+     - Executed in control-port order. A load after the commit acts on the
+       next version.
+   * - A key and a commit of its profile in the same cycle
+     - The key sees the new version.
+   * - A descriptor write, disarm or default-action write just after a commit
+     - Executed no earlier than two cycles after the commit's B is first
+       offered. It acts on the next version.
+   * - A ``FAIL_ACTION`` write and a key in the same cycle as its B
+     - The key uses the new fail action.
+
+Reset
+-----
+
+The block has one clock domain and one reset, so a reset always resets
+everything. While ``i_rst_n`` is low every ready output is low, and every valid
+output is low from the first clock edge at which reset is sampled low. A reset
+discards every key and result in flight and every image write in progress (no B
+is sent for it). It clears every descriptor and select bit, makes every region
+FREE with empty bounds, makes every spill entry FREE with no shadow bit, and
+returns every register to its reset value.
+
+After reset the block writes every row of every memory with zero (valid check
+bits, no valid leaf slot) and clears every statistics counter. This
+initialization takes one cycle per row of the deepest memory. The key port and
+the image port accept nothing until it ends, which is shown by
+``STATUS.INIT_DONE``. The control port accepts accesses from the first cycle
+after reset. A key accepted right after initialization, with no commit yet,
+gets the reset default action with ``hit`` clear.

@@ -1,0 +1,102 @@
+#ifndef SK_ACL_REGS_H
+#define SK_ACL_REGS_H
+
+#define SK_ACL_ID                    0x0000u
+#define SK_ACL_CONFIG0               0x0004u
+#define SK_ACL_CONFIG1               0x0008u
+#define SK_ACL_STATUS                0x0010u
+#define SK_ACL_INT_STATUS            0x0020u
+#define SK_ACL_INT_ENABLE            0x0024u
+#define SK_ACL_FAIL_ACTION           0x0030u
+#define SK_ACL_COMMIT                0x0040u
+#define SK_ACL_COMMIT_STATUS         0x0044u
+#define SK_ACL_DESC_DATA0            0x0050u
+#define SK_ACL_DESC_DATA1            0x0054u
+#define SK_ACL_DESC_WRITE            0x0058u
+#define SK_ACL_REGION_SELECT         0x0060u
+#define SK_ACL_REGION_BOUNDS         0x0064u
+#define SK_ACL_REGION_STATE          0x0068u
+#define SK_ACL_SPILL_STAGE(i)        (0x0080u + 4u * (i))
+#define SK_ACL_SPILL_LOAD            0x00C0u
+#define SK_ACL_SPILL_DISARM          0x00C4u
+#define SK_ACL_SPILL_SELECT          0x00C8u
+#define SK_ACL_SPILL_STATE           0x00CCu
+#define SK_ACL_DEFAULT_ACTION(p)     (0x0100u + 4u * (p))
+#define SK_ACL_COUNTER(n)            (0x0200u + 4u * (n))
+#define SK_ACL_SCRUB_CONTROL         0x0300u
+#define SK_ACL_SCRUB_PASSES          0x0304u
+#define SK_ACL_INJECT                0x0310u
+#define SK_ACL_INJECT_POS            0x0314u
+#define SK_ACL_CORR_LAST             0x0320u
+#define SK_ACL_UE_LOG                0x0330u
+#define SK_ACL_UE_LOG_STATUS         0x0334u
+#define SK_ACL_STATS_CMD             0x0400u
+#define SK_ACL_STATS_STATUS          0x0404u
+#define SK_ACL_STATS_PACKETS         0x0408u
+#define SK_ACL_STATS_BYTES_LO        0x040Cu
+#define SK_ACL_STATS_BYTES_HI        0x0410u
+#define SK_ACL_STATS_FLAGS           0x0414u
+
+#define SK_ACL_ID_VALUE              0x534B0100u
+
+/* status and interrupt bits */
+#define SK_ACL_STATUS_INIT_DONE      (1u << 0)
+#define SK_ACL_STATUS_UPDATE_IDLE    (1u << 1)
+#define SK_ACL_INT_COMMIT_REFUSED    (1u << 0)
+#define SK_ACL_INT_IMAGE_ERROR       (1u << 1)
+#define SK_ACL_INT_UNCORRECTABLE     (1u << 2)
+#define SK_ACL_INT_LOG_OVERFLOW      (1u << 3)
+#define SK_ACL_INT_STATS_SATURATED   (1u << 4)
+
+/* commit word and status codes */
+#define SK_ACL_COMMIT_WORD(profile, mask, spill) \
+  (((profile) & 0x3Fu) | (((mask) & 0xFu) << 8) | (((spill) & 1u) << 16))
+#define SK_ACL_COMMIT_OK             0u
+#define SK_ACL_COMMIT_NOT_ARMED      1u
+#define SK_ACL_COMMIT_REGION_BUSY    2u
+#define SK_ACL_COMMIT_ROWS_PENDING   3u
+#define SK_ACL_COMMIT_BAD_PROFILE    4u
+#define SK_ACL_COMMIT_BAD_MASK       5u
+
+/* descriptor write, region select and spill commands */
+#define SK_ACL_DESC_WRITE_WORD(profile, tree) \
+  (((profile) & 0x3Fu) | (((tree) & 0x3u) << 8))
+#define SK_ACL_REGION_SELECT_WORD(region, pipeline, mem) \
+  (((region) & 0x7Fu) | (((pipeline) & 0x3u) << 8) | (((mem) & 0xFu) << 12))
+#define SK_ACL_REGION_BOUNDS_WORD(first, last) \
+  (((first) & 0xFFFFu) | (((last) & 0xFFFFu) << 16))
+#define SK_ACL_SPILL_LOAD_WORD(entry, owner) \
+  (((entry) & 0x3Fu) | (((owner) & 0x3Fu) << 8))
+
+/* memories named by the image address and the region select */
+#define SK_ACL_MEM_CUT0              0u
+#define SK_ACL_MEM_CUT1              1u
+#define SK_ACL_MEM_SPLIT(level)      (2u + (level))
+#define SK_ACL_MEM_LEAF              8u
+#define SK_ACL_MEM_ACTION            9u
+
+/* image port address */
+#define SK_ACL_IMG_ADDR(target, pipeline, region, offset)                   \
+  ((((unsigned long long)(target) & 0xFull) << 36) |                        \
+   (((unsigned long long)(pipeline) & 0x3ull) << 34) |                      \
+   (((unsigned long long)(region) & 0x7Full) << 27) |                       \
+   ((unsigned long long)(offset) & 0x7FFFFFFull))
+
+/* counters */
+#define SK_ACL_COUNT_KEYS            0u
+#define SK_ACL_COUNT_RESULTS         1u
+#define SK_ACL_COUNT_HITS            2u
+#define SK_ACL_COUNT_SPILL_HITS      3u
+#define SK_ACL_COUNT_MISSES          4u
+#define SK_ACL_COUNT_UNCORRECTABLE   5u
+#define SK_ACL_COUNT_BAD_KEYS        6u
+#define SK_ACL_COUNT_CORRECTED       7u
+#define SK_ACL_COUNT_IMAGE_ERRORS    8u
+#define SK_ACL_COUNT_COMMIT_REFUSALS 9u
+#define SK_ACL_COUNT_LOST_REPORTS    10u
+
+/* memory ids for error logs and injection */
+#define SK_ACL_MEM_ID(pipeline, local) (((pipeline) & 0x3u) * 16u + ((local) & 0xFu))
+#define SK_ACL_MEM_ID_ACTION         0x40u
+
+#endif

@@ -1,0 +1,524 @@
+package sk_pkg;
+
+  // widths fixed at their largest legal values
+  localparam int KEY_W = 384;
+  localparam int RES_W = 64;
+  localparam int ADDR_W = 128;
+  localparam int PORT_W = 16;
+  localparam int PROFILE_W = 6;
+  localparam int TREE_W = 2;
+  localparam int MAX_TREES = 4;
+  localparam int RULE_ID_W = 15;
+  localparam int PRIO_W = 16;
+  localparam int ACTION_INDEX_W = 16;
+  localparam int ROW_W = 16;
+  localparam int REGION_W = 7;
+  localparam int EPOCH_W = 8;
+  localparam int SPILL_INDEX_W = 6;
+  localparam int MEM_ID_W = 7;
+  localparam int INJ_POS_W = 10;
+
+  // pipeline timing, in cycles after the key handshake
+  localparam int LATENCY = 38;
+  localparam int ROOT_DELAY = 2;
+  localparam int STAGE_NORM = 1;
+  localparam int STAGE_ROOT = 2;
+  localparam int STAGE_CUT0 = 3;
+  localparam int STAGE_CUT1 = 6;
+  localparam int STAGE_SPLIT0 = 9;
+  localparam int STAGES_PER_LEVEL = 3;
+  localparam int SPLIT_LEVELS = 6;
+  localparam int STAGE_LEAF = 27;
+  localparam int LEAF_STAGES = 5;
+  localparam int STAGE_SPILL = 3;
+  localparam int SPILL_STAGES_PER_LEVEL = 2;
+  localparam int STAGE_MERGE = 32;
+  localparam int STAGE_ACTION = 34;
+  localparam int STAGE_RESULT = 37;
+  localparam int STAGE_LAST_READ = STAGE_ACTION;
+  localparam int RESULT_FIFO_DEPTH = 40;
+  localparam int CREDIT_LIMIT = LATENCY - 2;
+  localparam int ADMIT_SLOTS = 8;
+  localparam int SLOT_W = 3;
+  localparam int IDLE_SLOT = 7;
+
+  // key
+  typedef struct packed {
+    logic [14:0]          reserved;
+    logic                 ipv4;
+    logic [15:0]          tag;
+    logic [PROFILE_W-1:0] profile;
+    logic [15:0]          frame_length;
+    logic [7:0]           ingress_port;
+    logic [7:0]           tcp_flags;
+    logic [5:0]           dscp;
+    logic [11:0]          vlan;
+    logic [7:0]           protocol;
+    logic [PORT_W-1:0]    dst_port;
+    logic [PORT_W-1:0]    src_port;
+    logic [ADDR_W-1:0]    dst_addr;
+    logic [ADDR_W-1:0]    src_addr;
+  } key_t;
+
+  // action
+  typedef enum logic [1:0] {
+    VERDICT_DROP     = 2'd0,
+    VERDICT_PERMIT   = 2'd1,
+    VERDICT_QUEUE    = 2'd2,
+    VERDICT_SOFTWARE = 2'd3
+  } verdict_e;
+
+  typedef struct packed {
+    logic [15:0] flow_mark;
+    logic [3:0]  rate_class;
+    logic        mirror;
+    logic [5:0]  queue;
+    verdict_e    verdict;
+  } action_t;
+
+  localparam int ACTION_DATA_W = $bits(action_t);
+  localparam action_t ACTION_RESET = '{verdict: VERDICT_SOFTWARE, default: '0};
+
+  // result
+  typedef struct packed {
+    action_t              action;
+    logic                 err_bad_key;
+    logic                 err_uncorrectable;
+    logic                 spill_hit;
+    logic                 hit;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [15:0]          tag;
+  } result_t;
+
+  // rule match fields, shared by leaf slots and spill entries
+  typedef struct packed {
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [PRIO_W-1:0]    prio;
+    logic [7:0]           ingress_mask;
+    logic [7:0]           ingress_value;
+    logic [7:0]           flags_mask;
+    logic [7:0]           flags_value;
+    logic [5:0]           dscp_mask;
+    logic [5:0]           dscp_value;
+    logic [11:0]          vlan_mask;
+    logic [11:0]          vlan_value;
+    logic [7:0]           proto_mask;
+    logic [7:0]           proto_value;
+    logic [15:0]          length_hi;
+    logic [15:0]          length_lo;
+    logic [PORT_W-1:0]    dst_port_hi;
+    logic [PORT_W-1:0]    dst_port_lo;
+    logic [PORT_W-1:0]    src_port_hi;
+    logic [PORT_W-1:0]    src_port_lo;
+    logic [7:0]           dst_len;
+    logic [ADDR_W-1:0]    dst_value;
+    logic [7:0]           src_len;
+    logic [ADDR_W-1:0]    src_value;
+  } rule_t;
+
+  localparam int RULE_W = $bits(rule_t);
+
+  typedef struct packed {
+    logic                      valid;
+    logic [ACTION_INDEX_W-1:0] action_index;
+    rule_t                     rule;
+  } leaf_slot_t;
+
+  typedef struct packed {
+    action_t action;
+    rule_t   rule;
+  } spill_entry_t;
+
+  localparam int SPILL_ENTRY_W = $bits(spill_entry_t);
+  localparam int SPILL_STAGE_WORDS = SPILL_ENTRY_W / 32;
+
+  // tree levels named by a pointer
+  typedef enum logic [3:0] {
+    LEVEL_NONE   = 4'd0,
+    LEVEL_CUT0   = 4'd1,
+    LEVEL_CUT1   = 4'd2,
+    LEVEL_SPLIT0 = 4'd3,
+    LEVEL_SPLIT1 = 4'd4,
+    LEVEL_SPLIT2 = 4'd5,
+    LEVEL_SPLIT3 = 4'd6,
+    LEVEL_SPLIT4 = 4'd7,
+    LEVEL_SPLIT5 = 4'd8,
+    LEVEL_LEAF   = 4'd9
+  } level_e;
+
+  typedef struct packed {
+    logic [3:0]       count;
+    logic [ROW_W-1:0] address;
+    level_e           level;
+  } pointer_t;
+
+  typedef struct packed {
+    logic [3:0] dst_bits;
+    logic [6:0] dst_shift;
+    logic [3:0] src_bits;
+    logic [6:0] src_shift;
+  } cut_param_t;
+
+  localparam int CUT_INDEX_W = 8;
+
+  typedef struct packed {
+    cut_param_t param;
+    pointer_t   pointer;
+  } cut_word_t;
+
+  typedef enum logic [2:0] {
+    FIELD_SRC_ADDR = 3'd0,
+    FIELD_DST_ADDR = 3'd1,
+    FIELD_SRC_PORT = 3'd2,
+    FIELD_DST_PORT = 3'd3,
+    FIELD_PROTOCOL = 3'd4
+  } split_field_e;
+
+  typedef struct packed {
+    pointer_t [3:0]         child;
+    logic [2:0][ADDR_W-1:0] threshold;
+    split_field_e           field;
+  } split_node_t;
+
+  typedef struct packed {
+    pointer_t              pointer;
+    cut_param_t            param;
+    logic [REGION_W-1:0]   region;
+    logic                  valid;
+  } descriptor_t;
+
+  localparam int CUT_DATA_W = $bits(cut_word_t);
+  localparam int SPLIT_DATA_W = $bits(split_node_t);
+  localparam int LEAF_DATA_W = $bits(leaf_slot_t);
+  localparam int DESC_W = $bits(descriptor_t);
+  localparam int ACTION_WORDS = 4;
+  localparam int ACTION_ROW_DATA_W = ACTION_WORDS * ACTION_DATA_W;
+
+  // extended hamming: r check bits with 2**r >= k + r + 1, plus overall parity
+  function automatic int secded_check_bits(int data_w);
+    int r;
+    r = 1;
+    while ((1 << r) < data_w + r + 1) r++;
+    return r + 1;
+  endfunction
+
+  function automatic int secded_cw_width(int data_w);
+    return data_w + secded_check_bits(data_w);
+  endfunction
+
+  localparam int CUT_CW_W = secded_cw_width(CUT_DATA_W);
+  localparam int SPLIT_CW_W = secded_cw_width(SPLIT_DATA_W);
+  localparam int LEAF_CW_W = secded_cw_width(LEAF_DATA_W);
+  localparam int ACTION_CW_W = secded_cw_width(ACTION_DATA_W);
+
+  // memory targets of the image port and the region table
+  typedef enum logic [3:0] {
+    MEM_CUT0   = 4'd0,
+    MEM_CUT1   = 4'd1,
+    MEM_SPLIT0 = 4'd2,
+    MEM_SPLIT1 = 4'd3,
+    MEM_SPLIT2 = 4'd4,
+    MEM_SPLIT3 = 4'd5,
+    MEM_SPLIT4 = 4'd6,
+    MEM_SPLIT5 = 4'd7,
+    MEM_LEAF   = 4'd8,
+    MEM_ACTION = 4'd9
+  } mem_e;
+
+  localparam int REGION_RANGES = 10;
+
+  // memories of one tree pipeline, as numbered on its maintenance ports
+  localparam int TREE_MEMS = 16;
+  localparam int LOCAL_CUT0 = 0;
+  localparam int LOCAL_CUT1 = 1;
+  localparam int LOCAL_SPLIT0 = 2;
+  localparam int LOCAL_LEAF0 = 8;
+  localparam logic [MEM_ID_W-1:0] MEM_ID_ACTION = 7'h40;
+
+  // image port address
+  localparam int IMG_ADDR_W = 40;
+  localparam int IMG_DATA_W = 128;
+  localparam int IMG_ID_W = 4;
+  localparam int IMG_TARGET_LSB = 36;
+  localparam int IMG_PIPE_LSB = 34;
+  localparam int IMG_REGION_LSB = 27;
+  localparam int IMG_OFFSET_W = 27;
+  localparam int IMG_BEAT_BYTES = 16;
+  localparam int MAX_ROW_BEATS = 4;
+  localparam int MAX_ROW_DATA_W = MAX_ROW_BEATS * IMG_DATA_W;
+
+  // memory depths per tree pipeline; TREES rounds up to a power of two
+  function automatic int tree_share(int rules, int trees);
+    int pow;
+    pow = 1;
+    while (pow < trees) pow = pow * 2;
+    return rules / pow;
+  endfunction
+
+  function automatic int cut0_depth(int rules, int trees);
+    return tree_share(rules, trees);
+  endfunction
+
+  function automatic int cut1_depth(int rules, int trees);
+    return 2 * tree_share(rules, trees);
+  endfunction
+
+  function automatic int split_depth(int rules, int trees);
+    return tree_share(rules, trees) / 8;
+  endfunction
+
+  function automatic int leaf_depth(int rules, int trees, int leaf_size);
+    return 2 * tree_share(rules, trees) / leaf_size;
+  endfunction
+
+  function automatic int action_depth(int rules);
+    return 2 * rules / ACTION_WORDS;
+  endfunction
+
+  // key delay line entry; the root fields are valid from STAGE_ROOT + 1 on
+  typedef struct packed {
+    logic                 valid;
+    logic                 bad_key;
+    logic [EPOCH_W-1:0]   epoch;
+    action_t              default_action;
+    action_t              fail_action;
+    key_t                 key;
+  } line_t;
+
+  typedef struct packed {
+    logic                      hit;
+    logic                      uncorrectable;
+    logic [PRIO_W-1:0]         prio;
+    logic [RULE_ID_W-1:0]      rule_id;
+    logic [ACTION_INDEX_W-1:0] action_index;
+  } tree_result_t;
+
+  typedef struct packed {
+    logic                 hit;
+    logic [PRIO_W-1:0]    prio;
+    logic [RULE_ID_W-1:0] rule_id;
+    action_t              action;
+  } spill_result_t;
+
+  // maintenance port of one memory; data in the memory's own layout
+  typedef struct packed {
+    logic                      valid;
+    logic                      write;
+    logic [ROW_W-1:0]          row;
+    logic [MAX_ROW_DATA_W-1:0] data;
+  } mnt_req_t;
+
+  typedef struct packed {
+    logic                              ready;
+    logic                              rvalid;
+    logic [ACTION_WORDS-1:0]           rcorrected;
+    logic [ACTION_WORDS-1:0]           runcorrectable;
+    logic [MAX_ROW_DATA_W-1:0]         rdata;
+  } mnt_rsp_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 two;
+    logic [INJ_POS_W-1:0] pos1;
+    logic [INJ_POS_W-1:0] pos0;
+  } inj_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic                uncorrectable;
+    logic [MEM_ID_W-1:0] mem_id;
+    logic [ROW_W-1:0]    row;
+  } ecc_report_t;
+
+  // region and commit control
+  typedef enum logic [1:0] {
+    REGION_FREE     = 2'd0,
+    REGION_ACTIVE   = 2'd1,
+    REGION_DRAINING = 2'd2,
+    REGION_RETIRING = 2'd3
+  } region_state_e;
+
+  typedef struct packed {
+    logic [ROW_W-1:0] last;
+    logic [ROW_W-1:0] first;
+  } bounds_t;
+
+  localparam bounds_t BOUNDS_EMPTY = '{first: 16'd1, last: 16'd0};
+
+  typedef enum logic [3:0] {
+    COMMIT_OK          = 4'd0,
+    COMMIT_NOT_ARMED   = 4'd1,
+    COMMIT_REGION_BUSY = 4'd2,
+    COMMIT_ROWS_PENDING = 4'd3,
+    COMMIT_BAD_PROFILE = 4'd4,
+    COMMIT_BAD_MASK    = 4'd5
+  } commit_code_e;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PROFILE_W-1:0] profile;
+    logic [MAX_TREES-1:0] tree_mask;
+    logic                 spill;
+  } commit_req_t;
+
+  typedef struct packed {
+    logic         valid;
+    commit_code_e code;
+  } commit_rsp_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PROFILE_W-1:0] profile;
+    logic [MAX_TREES-1:0] tree_mask;
+    logic                 spill;
+    logic [EPOCH_W-1:0]   epoch;
+  } commit_evt_t;
+
+  typedef struct packed {
+    logic                armed;
+    logic                shadow_valid;
+    logic [REGION_W-1:0] shadow_region;
+    logic                active_valid;
+    logic [REGION_W-1:0] active_region;
+  } desc_state_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PROFILE_W-1:0] profile;
+    logic [TREE_W-1:0]    tree;
+    descriptor_t          descriptor;
+  } desc_write_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PROFILE_W-1:0] profile;
+    action_t              action;
+  } default_write_t;
+
+  typedef struct packed {
+    logic    valid;
+    action_t action;
+  } fail_write_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [TREE_W-1:0]    pipeline;
+    logic [REGION_W-1:0]  region;
+    mem_e                 mem;
+    bounds_t              bounds;
+  } bounds_write_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [SPILL_INDEX_W-1:0] entry;
+    logic [PROFILE_W-1:0]     owner;
+    spill_entry_t             data;
+  } spill_load_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [SPILL_INDEX_W-1:0] entry;
+  } spill_disarm_t;
+
+  // oldest key between the root stage and the last memory read
+  typedef struct packed {
+    logic [EPOCH_W-1:0] root_epoch;
+    logic               busy;
+    logic [EPOCH_W-1:0] oldest_epoch;
+  } drain_t;
+
+  // true when epoch a is older than epoch b
+  function automatic logic epoch_older(logic [EPOCH_W-1:0] a, logic [EPOCH_W-1:0] b);
+    logic [EPOCH_W-1:0] difference;
+    difference = a - b;
+    return difference[EPOCH_W-1];
+  endfunction
+
+  // events counted by the control registers
+  typedef struct packed {
+    logic key;
+    logic result;
+    logic hit;
+    logic spill_hit;
+    logic miss;
+    logic uncorrectable;
+    logic bad_key;
+  } result_events_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [15:0]          frame_length;
+  } stats_event_t;
+
+  // axi responses
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // control register offsets
+  localparam int CSR_ADDR_W = 16;
+  localparam logic [15:0] CSR_ID = 16'h0000;
+  localparam logic [15:0] CSR_CONFIG0 = 16'h0004;
+  localparam logic [15:0] CSR_CONFIG1 = 16'h0008;
+  localparam logic [15:0] CSR_STATUS = 16'h0010;
+  localparam logic [15:0] CSR_INT_STATUS = 16'h0020;
+  localparam logic [15:0] CSR_INT_ENABLE = 16'h0024;
+  localparam logic [15:0] CSR_FAIL_ACTION = 16'h0030;
+  localparam logic [15:0] CSR_COMMIT = 16'h0040;
+  localparam logic [15:0] CSR_COMMIT_STATUS = 16'h0044;
+  localparam logic [15:0] CSR_DESC_DATA0 = 16'h0050;
+  localparam logic [15:0] CSR_DESC_DATA1 = 16'h0054;
+  localparam logic [15:0] CSR_DESC_WRITE = 16'h0058;
+  localparam logic [15:0] CSR_REGION_SELECT = 16'h0060;
+  localparam logic [15:0] CSR_REGION_BOUNDS = 16'h0064;
+  localparam logic [15:0] CSR_REGION_STATE = 16'h0068;
+  localparam logic [15:0] CSR_SPILL_STAGE = 16'h0080;
+  localparam logic [15:0] CSR_SPILL_LOAD = 16'h00C0;
+  localparam logic [15:0] CSR_SPILL_DISARM = 16'h00C4;
+  localparam logic [15:0] CSR_SPILL_SELECT = 16'h00C8;
+  localparam logic [15:0] CSR_SPILL_STATE = 16'h00CC;
+  localparam logic [15:0] CSR_DEFAULT_ACTION = 16'h0100;
+  localparam logic [15:0] CSR_COUNTERS = 16'h0200;
+  localparam logic [15:0] CSR_SCRUB_CONTROL = 16'h0300;
+  localparam logic [15:0] CSR_SCRUB_PASSES = 16'h0304;
+  localparam logic [15:0] CSR_INJECT = 16'h0310;
+  localparam logic [15:0] CSR_INJECT_POS = 16'h0314;
+  localparam logic [15:0] CSR_CORR_LAST = 16'h0320;
+  localparam logic [15:0] CSR_UE_LOG = 16'h0330;
+  localparam logic [15:0] CSR_UE_LOG_STATUS = 16'h0334;
+  localparam logic [15:0] CSR_STATS_CMD = 16'h0400;
+  localparam logic [15:0] CSR_STATS_STATUS = 16'h0404;
+  localparam logic [15:0] CSR_STATS_PACKETS = 16'h0408;
+  localparam logic [15:0] CSR_STATS_BYTES_LO = 16'h040C;
+  localparam logic [15:0] CSR_STATS_BYTES_HI = 16'h0410;
+  localparam logic [15:0] CSR_STATS_FLAGS = 16'h0414;
+
+  localparam logic [31:0] ID_VALUE = 32'h534B_0100;
+
+  // counter index, each at CSR_COUNTERS + 4 * index
+  typedef enum logic [3:0] {
+    COUNT_KEYS          = 4'd0,
+    COUNT_RESULTS       = 4'd1,
+    COUNT_HITS          = 4'd2,
+    COUNT_SPILL_HITS    = 4'd3,
+    COUNT_MISSES        = 4'd4,
+    COUNT_UNCORRECTABLE = 4'd5,
+    COUNT_BAD_KEYS      = 4'd6,
+    COUNT_CORRECTED     = 4'd7,
+    COUNT_IMAGE_ERRORS  = 4'd8,
+    COUNT_COMMIT_REFUSALS = 4'd9,
+    COUNT_LOST_REPORTS  = 4'd10
+  } counter_e;
+
+  localparam int COUNTERS = 11;
+
+  // interrupt status bits
+  localparam int INT_COMMIT_REFUSED = 0;
+  localparam int INT_IMAGE_ERROR = 1;
+  localparam int INT_UNCORRECTABLE = 2;
+  localparam int INT_LOG_OVERFLOW = 3;
+  localparam int INT_STATS_SATURATED = 4;
+  localparam int INT_BITS = 5;
+
+endpackage
