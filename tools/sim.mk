@@ -1,0 +1,62 @@
+# cocotb runs on the simulator (Poppy) by default, or on Verilator with SIM=verilator
+
+SIM ?= poppy
+SIM_THREADS ?= 2
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+SIM_COVERAGE ?= 0
+
+COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
+EMPTY :=
+SPACE := $(EMPTY) $(EMPTY)
+
+# sources: a .f list is read relative to itself, other files as given
+sim_sources = $(foreach f,$(1),$(if $(filter %.f,$(f)),-F $(abspath $(f)),$(abspath $(f))))
+sim_params = $(addprefix -G,$($(1)_PARAMS))
+sim_pypath = $(subst $(SPACE),:,$(strip $(abspath $($(1)_PYPATH) dv)))
+
+cocotb_env = COCOTB_TEST_MODULES=$($(1)_MODULE) \
+	COCOTB_TOPLEVEL=$($(1)_TOP) \
+	COCOTB_RANDOM_SEED=$(or $($(1)_SEED),$(SEED)) \
+	COCOTB_RESULTS_FILE=results.xml \
+	PYTHONPATH=$(call sim_pypath,$(1)) \
+	PYGPI_PYTHON_BIN="$$($(COCOTB_CONFIG) --python-bin)" \
+	GPI_USERS="$$($(COCOTB_CONFIG) --libpython);$$($(COCOTB_CONFIG) --pygpi-entry-point)"
+
+# poppy exits 0 after a failed cocotb test, so results.xml decides; --error-exit
+# makes a failed assertion or $error show in the exit code
+POPPY_FLAGS ?= --error-exit 1 --threads 1 --build-threads $(SIM_THREADS)
+
+define cocotb_run_poppy
+cd $(BUILD)/$(1) && $(cocotb_env) timeout $(TEST_TIMEOUT) \
+	  poppy sim $(POPPY_FLAGS) --timescale 1ns/1ps \
+	  -vpi "$$($(COCOTB_CONFIG) --lib-name-path vpi icarus)" \
+	  $(call sim_sources,$($(1)_FILES)) --top $($(1)_TOP) $(call sim_params,$(1)) \
+	  $($(1)_SIM_FLAGS) > sim.log 2>&1; echo $$? > sim.rc
+endef
+
+VERILATOR_FLAGS ?= -Wno-fatal --assert -j $(SIM_THREADS)
+VERILATOR_COVERAGE_FLAGS = $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user)
+
+define cocotb_run_verilator
+cd $(BUILD)/$(1) && timeout $(TEST_TIMEOUT) verilator --cc --exe --build \
+	  $(VERILATOR_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	  --vpi --public-flat-rw --prefix Vtop -o Vtop -Mdir obj --timescale 1ns/1ps \
+	  --top-module $($(1)_TOP) $(call sim_params,$(1)) \
+	  -LDFLAGS "-Wl,-rpath,$$($(COCOTB_CONFIG) --lib-dir) -L$$($(COCOTB_CONFIG) --lib-dir) -lcocotbvpi_verilator" \
+	  $(call sim_sources,$($(1)_FILES)) "$$($(COCOTB_CONFIG) --share)/lib/verilator/verilator.cpp" \
+	  > build.log 2>&1 \
+	  && $(cocotb_env) timeout $(TEST_TIMEOUT) obj/Vtop > sim.log 2>&1; echo $$? > sim.rc
+endef
+
+# $(eval $(call cocotb_test,NAME)) registers NAME; its NAME_TOP, NAME_MODULE,
+# NAME_FILES, NAME_PARAMS, NAME_PYPATH (and NAME_SEED) may follow in any order
+define cocotb_test
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1): $$(VENV_STAMP)
+	@rm -rf $$(BUILD)/$(1) && mkdir -p $$(BUILD)/$(1)
+	@echo "run $(1) on $$(SIM)"
+	@$$(call cocotb_run_$$(SIM),$(1))
+	@$$(PYTHON) dv/scripts/check_results.py --name $(1) --dir $$(BUILD)/$(1)
+endef
