@@ -1,0 +1,86 @@
+BUILD := build
+VENV := $(BUILD)/venv
+PYTHON := $(abspath $(VENV))/bin/python
+VENV_STAMP := $(VENV)/.installed
+HOST_PYTHON ?= python3
+
+RTL_LIST := rtl/sk_acl.f
+MACRO_LIST := rtl/sk_macros.f
+CONFIGS := $(wildcard rtl/cfg/*.cfg)
+TOP := sk_acl_top
+
+.PHONY: all lint test elab model synth clean venv
+all: lint test elab
+
+# python environment for the testbench
+venv: $(VENV_STAMP)
+
+$(VENV_STAMP): dv/requirements.txt
+	$(HOST_PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r dv/requirements.txt
+	touch $@
+
+# lint and elaboration runs: a top followed by its parameter overrides, one
+# run for each configuration of the top, and unit runs for the shared modules
+cfg_params = $(shell sed -e 's/#.*//' $(1))
+
+ifneq ($(wildcard rtl/$(TOP).sv),)
+CHECK_RUNS += $(foreach c,$(CONFIGS),$(basename $(notdir $(c))))
+$(foreach c,$(CONFIGS),$(eval RUN_$(basename $(notdir $(c))) := $(TOP) $(call cfg_params,$(c))))
+endif
+
+CHECK_RUNS += fifo skid
+RUN_fifo := sk_fifo WIDTH=64 DEPTH=40
+RUN_skid := sk_skid WIDTH=64
+
+CHECK_RUNS += ram_1rw_flops ram_1r1w_flops ram_1r1w_stats
+RUN_ram_1rw_flops := sk_ram_1rw DEPTH=64 WIDTH=53
+RUN_ram_1r1w_flops := sk_ram_1r1w DEPTH=32 WIDTH=74
+RUN_ram_1r1w_stats := sk_ram_1r1w DEPTH=32768 WIDTH=74
+
+CHECK_RUNS += ecc_cut0 ecc_cut1 ecc_split ecc_leaf ecc_action ecc_small
+RUN_ecc_cut0 := sk_ecc_mem DEPTH=8192 DATA_W=46
+RUN_ecc_cut1 := sk_ecc_mem DEPTH=16384 DATA_W=46
+RUN_ecc_split := sk_ecc_mem DEPTH=1024 DATA_W=483
+RUN_ecc_leaf := sk_ecc_mem DEPTH=2048 DATA_W=500
+RUN_ecc_action := sk_ecc_mem DEPTH=16384 DATA_W=29 WORDS=4
+RUN_ecc_small := sk_ecc_mem DEPTH=128 DATA_W=483
+
+run_top = $(word 1,$(RUN_$(1)))
+run_params = $(addprefix -G,$(wordlist 2,$(words $(RUN_$(1))),$(RUN_$(1))))
+
+# lint
+LINT_WAIVERS := rtl/lint/verilator.vlt
+
+lint: $(addprefix lint-,$(CHECK_RUNS))
+
+lint-%:
+	@echo "lint $* ($(RUN_$*))"
+	@verilator --lint-only --quiet -Wall $(LINT_WAIVERS) -F $(RTL_LIST) -F $(MACRO_LIST) \
+	  --top-module $(call run_top,$*) $(call run_params,$*)
+	@slang --quiet -Werror --top $(call run_top,$*) $(call run_params,$*) \
+	  -F $(RTL_LIST) -F $(MACRO_LIST)
+
+# tests
+TESTS :=
+include tools/sim.mk
+include tools/flow.mk
+include $(sort $(wildcard dv/unit/*/test.mk))
+include dv/tests.mk
+
+RUN_TESTS ?= $(TESTS)
+KNOWN_FAILURES ?= dv/known_failures.txt
+
+test: $(VENV_STAMP)
+	@rm -f $(foreach t,$(RUN_TESTS),$(BUILD)/$(t)/status)
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(RUN_TESTS)) || true
+	@$(PYTHON) dv/scripts/test_summary.py --build $(BUILD) --known $(KNOWN_FAILURES) \
+	  --registered "$(TESTS)" $(RUN_TESTS)
+
+# protocol models
+model:
+	@test -f model/Makefile || { echo "model: model/Makefile does not exist yet"; exit 1; }
+	$(MAKE) -C model
+
+clean:
+	find $(BUILD) -mindepth 1 -maxdepth 1 ! -name venv -exec rm -rf {} +

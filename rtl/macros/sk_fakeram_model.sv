@@ -1,0 +1,22 @@
+module sk_fakeram_model #(
+    parameter  int DEPTH  = 256,
+    parameter  int WIDTH  = 32,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              ce_in,
+    input  logic              we_in,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic [ WIDTH-1:0] wd_in,
+    output logic [ WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // rd_out keeps its value through write and idle cycles
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+  end
+
+endmodule
