@@ -260,8 +260,9 @@ trees, the profile's active spill entries and the profile's default action.
 The winner is the matching rule with the lowest ``priority``, and among equal
 priorities the lowest ``rule_id``. When a spill entry and a tree rule have equal
 priority and equal rule ID, the spill entry wins, so a rule can be patched
-through the spill bank under its own ID. Two tree rules of one profile with
-equal priority and rule ID must carry the same action.
+through the spill bank under its own ID. Between two spill entries of equal
+rank the lower entry number wins, and between two trees the lower tree index
+wins.
 
 The result is formed by the first case that applies:
 
@@ -305,8 +306,10 @@ The result is formed by the first case that applies:
      - the slot's rule ID
      - none
 
-The key's path is every node, cut word and leaf slot that its lookup reads in
-any tree, and the action word of a winning tree rule. A single-bit error is
+The key's path is every cut word and split node that its lookup reads in any
+tree, the ``n`` slots of each leaf it searches, and the action word of a
+winning tree rule. Other slots read in the same leaf access are not part of
+the path. A single-bit error is
 corrected and changes nothing in the result or its timing. An uncorrectable
 error on a word the lookup does not read has no effect on that key. The fail
 action and the default action are the values current for keys accepted in that
@@ -482,8 +485,8 @@ Leaf slot (500 bits, four beats)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Bits 482:0 are the rule fields, bits 498:483 the action index and bit 499 the
-valid bit. The action index names word ``index mod 4`` of row ``index / 4`` of
-the action memory.
+valid bit. The action index names word ``index mod 4`` of row
+``(index / 4) mod (RULES / 2)`` of the action memory.
 
 Action row (four words, one beat)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -634,10 +637,11 @@ every region is FREE.
      - Retired by a commit, possibly still read by keys in flight.
      - Held until FREE.
 
-A region becomes ACTIVE at the commit point of the commit that makes it
+A region becomes ACTIVE at the commit point T of the commit that makes it
 current. The region it replaces is DRAINING from that same cycle, and becomes
 FREE once every key accepted before the commit point has passed its last memory
-read, which is at most L cycles after the commit point.
+read. It is FREE no earlier than cycle T + 3 and no later than cycle T + L. A
+testbench must not rely on the exact cycle within that window.
 
 A bounds write is refused (SLVERR, no change) unless the region is FREE and has
 no accepted row that has not yet been written, the last row is below the
@@ -740,8 +744,9 @@ entry's contents, its owner profile and its shadow bit in one cycle.
 the spill flag set makes every entry owned by P active exactly when its shadow
 bit is set, and leaves entries owned by other profiles alone. An entry that
 goes from active to inactive is DRAINING and becomes FREE under the same rule
-as a region. A spill rule written with back-to-back control writes is live
-within about 27 cycles of its first staging write.
+as a region. With back-to-back control writes (sixteen staging writes, the
+load and the commit), a spill rule is live for keys accepted from the commit
+point on, which is within 64 cycles of its first staging write.
 
 Control registers
 -----------------
@@ -902,8 +907,10 @@ the effect of every write whose B was already offered.
      - 0
      - [6:0] memory ID, [16] flip two bits, [31] armed. Writing 1 to [31]
        arms the injection, which flips bit ``INJECT_POS.POS0`` (and ``POS1``)
-       of the next maintenance write to that memory. [31] clears when the
-       write happens.
+       of the stored row in the next maintenance write to that memory, an
+       image row or a scrub rewrite alike. [31] clears when the write
+       happens. A position beyond the stored row flips nothing, and equal
+       positions flip one bit.
    * - 0x0314
      - ``INJECT_POS``
      - RW
@@ -1020,7 +1027,8 @@ that memory. Image writes take precedence over scrub reads and rewrites.
 Statistics
 ----------
 
-Each rule ID has a 32-bit packet counter and a 40-bit byte counter. Every
+Each rule ID has a 32-bit packet counter and a 40-bit byte counter. A rule ID
+at or above ``RULES`` counts in the counters of ``rule_id mod RULES``. Every
 result with ``hit`` adds one packet and the key's ``frame_length`` bytes to the
 winning rule's counters. A counter that would pass its maximum stays at the
 maximum and sets its saturation flag, which raises
