@@ -1,0 +1,464 @@
+"""Transaction-level reference model of the classifier.
+
+Results come from a plain linear search over the rule-set version of the
+key's profile that is current in the key's acceptance cycle. Cycles are the
+testbench's clock count: a commit is registered at its commit point (the
+cycle in which its B is first offered) and a FAIL_ACTION write at the cycle
+its B is first offered. Both act on keys accepted in that cycle or later.
+"""
+
+from __future__ import annotations
+
+import bisect
+from dataclasses import dataclass, field
+
+from .builder import TreeImage, normalize_rules
+from .fields import RESET_ACTION, Action, Result, Rule, prefix_mask
+from .geometry import MEMORY_ID_ACTION, Geometry
+from .walker import walk
+
+LATENCY = 38
+
+SPILL_FREE = "FREE"
+SPILL_ACTIVE = "ACTIVE"
+SPILL_DRAINING = "DRAINING"
+
+
+class ModelError(Exception):
+    """The stimulus asks for something the specification leaves open."""
+
+
+@dataclass(frozen=True)
+class TreeVersion:
+    """The rules of one committed tree; ``image`` is kept for error paths."""
+
+    entries: tuple = ()
+    image: TreeImage | None = None
+
+
+EMPTY_TREE = TreeVersion()
+
+
+@dataclass(frozen=True)
+class Version:
+    cycle: int
+    trees: tuple
+    spill: tuple
+    default_action: Action
+    search: tuple = field(repr=False, default=())
+
+
+def _compile(rule):
+    src_mask = prefix_mask(rule.src_len)
+    dst_mask = prefix_mask(rule.dst_len)
+    return (
+        src_mask,
+        rule.src_value & src_mask,
+        dst_mask,
+        rule.dst_value & dst_mask,
+        rule.src_port_lo,
+        rule.src_port_hi,
+        rule.dst_port_lo,
+        rule.dst_port_hi,
+        rule.length_lo,
+        rule.length_hi,
+        rule.proto_mask,
+        rule.proto_value & rule.proto_mask,
+        rule.vlan_mask,
+        rule.vlan_value & rule.vlan_mask,
+        rule.dscp_mask,
+        rule.dscp_value & rule.dscp_mask,
+        rule.flags_mask,
+        rule.flags_value & rule.flags_mask,
+        rule.ingress_mask,
+        rule.ingress_value & rule.ingress_mask,
+    )
+
+
+def _search_list(trees, spill):
+    """Every rule of a version in winner order: (priority, rule ID), spill first on a tie."""
+    items = []
+    for rule, action in spill:
+        items.append(((rule.priority, rule.rule_id, 0), _compile(rule), rule, action, True))
+    for tree in trees:
+        for rule, action in tree.entries:
+            items.append(((rule.priority, rule.rule_id, 1), _compile(rule), rule, action, False))
+    items.sort(key=lambda item: item[0])
+    return tuple(items)
+
+
+def _check_ties(trees, spill):
+    seen = {}
+    for tree in trees:
+        for rule, action in tree.entries:
+            other = seen.setdefault(rule.rank, action)
+            if other != action:
+                raise ModelError(
+                    f"tree rules with priority {rule.priority} and rule ID {rule.rule_id} "
+                    "carry different actions"
+                )
+    seen = {}
+    for rule, action in spill:
+        other = seen.setdefault(rule.rank, (rule, action))
+        if other != (rule, action):
+            raise ModelError(
+                f"two spill entries with priority {rule.priority} and rule ID {rule.rule_id} differ; "
+                "which one wins is not specified"
+            )
+
+
+class SpillBank:
+    """Entry states of the spill bank as the Spill bank section gives them.
+
+    A DRAINING entry is certainly FREE from LATENCY cycles after the commit
+    point that retired it. Before that its state is not fixed by the
+    specification, so ``load`` answers None there.
+    """
+
+    def __init__(self, size):
+        self.size = size
+        self.entries = [None] * size
+        self.owner = [0] * size
+        self.shadow = [False] * size
+        self.active = [False] * size
+        self.retired = [None] * size
+
+    def state(self, entry, cycle):
+        if self.active[entry]:
+            return SPILL_ACTIVE
+        retired = self.retired[entry]
+        if retired is not None and cycle < retired + LATENCY:
+            return SPILL_DRAINING
+        return SPILL_FREE
+
+    def load(self, entry, rule, action, owner, cycle, profiles):
+        """SPILL_LOAD at ``cycle``: True if it is accepted, False if refused,
+        None if the entry may still be draining. Only an accepted load changes
+        the model, so call ``force_load`` when the block accepted a load that
+        the model could not decide."""
+        if not 0 <= entry < self.size or not 0 <= owner < profiles:
+            return False
+        state = self.state(entry, cycle)
+        if state == SPILL_ACTIVE:
+            return False
+        retired = self.retired[entry]
+        if retired is not None and cycle < retired + LATENCY:
+            return None
+        self.force_load(entry, rule, action, owner)
+        return True
+
+    def force_load(self, entry, rule, action, owner):
+        if self.active[entry]:
+            raise ModelError(f"spill entry {entry} is active and cannot be loaded")
+        self.entries[entry] = (rule, action)
+        self.owner[entry] = owner
+        self.shadow[entry] = True
+        self.retired[entry] = None
+
+    def disarm(self, entry):
+        if not 0 <= entry < self.size:
+            return False
+        self.shadow[entry] = False
+        return True
+
+    def commit(self, profile, cycle):
+        """Applies a commit of ``profile`` with the spill flag; returns its active set."""
+        for entry in range(self.size):
+            if self.owner[entry] != profile or self.entries[entry] is None:
+                continue
+            if self.active[entry] and not self.shadow[entry]:
+                self.retired[entry] = cycle
+            self.active[entry] = self.shadow[entry]
+        return self.active_set(profile)
+
+    def active_set(self, profile):
+        return [
+            self.entries[entry]
+            for entry in range(self.size)
+            if self.active[entry] and self.owner[entry] == profile
+        ]
+
+    def reset(self):
+        self.__init__(self.size)
+
+
+class Statistics:
+    """Per-rule packet and byte counters with saturation flags."""
+
+    PACKET_MAX = (1 << 32) - 1
+    BYTE_MAX = (1 << 40) - 1
+
+    def __init__(self):
+        self.counters = {}
+
+    def count(self, result, frame_length):
+        if not result.hit:
+            return
+        packets, octets, packet_flag, byte_flag = self.counters.get(result.rule_id, (0, 0, False, False))
+        if packets + 1 > self.PACKET_MAX:
+            packet_flag = True
+        else:
+            packets += 1
+        if octets + frame_length > self.BYTE_MAX:
+            octets, byte_flag = self.BYTE_MAX, True
+        else:
+            octets += frame_length
+        self.counters[result.rule_id] = (packets, octets, packet_flag, byte_flag)
+
+    def snapshot(self, rule_id):
+        """(packets, bytes, packet saturated, bytes saturated), then clears them."""
+        return self.counters.pop(rule_id, (0, 0, False, False))
+
+
+class RefModel:
+    """Keeps every committed version of every profile and classifies keys.
+
+    Trees are passed to ``commit`` as TreeImages, lists of (Rule, Action)
+    pairs, or lists of Rules whose actions come from the ``actions`` argument
+    or an earlier commit of the profile.
+    """
+
+    def __init__(self, profiles=16, trees=4, leaf_size=8, rules=32768, spill=64, regions=None):
+        self.geometry = Geometry(profiles, trees, leaf_size, rules, spill, regions)
+        self.profiles = profiles
+        self.trees = trees
+        self.spill_bank = SpillBank(spill)
+        self.statistics = Statistics()
+        self.reset(0)
+
+    # state changes
+
+    def reset(self, cycle):
+        """Block reset: every key accepted from ``cycle`` on sees the reset state."""
+        empty = Version(cycle, (EMPTY_TREE,) * self.trees, (), RESET_ACTION, ())
+        self.versions = [[empty] for _ in range(self.profiles)]
+        self.cycles = [[cycle] for _ in range(self.profiles)]
+        self.fail_actions = [(cycle, RESET_ACTION)]
+        self.staged_default = [RESET_ACTION] * self.profiles
+        self.actions = [{} for _ in range(self.profiles)]
+        self.marks = {}
+        self.spill_bank.reset()
+        self.statistics = Statistics()
+
+    def stage_default_action(self, profile, action):
+        """A DEFAULT_ACTION write: staged only, current at the next commit of the profile."""
+        self.staged_default[profile] = action
+
+    def set_fail_action(self, action, cycle):
+        if cycle < self.fail_actions[-1][0]:
+            raise ModelError("fail action changes must come in cycle order")
+        self.fail_actions.append((cycle, action))
+
+    def commit(
+        self,
+        profile,
+        cycle,
+        trees=None,
+        actions=None,
+        spill=None,
+        default_action=None,
+        spill_flag=False,
+    ):
+        """Registers a successful commit of ``profile`` at its commit point ``cycle``.
+
+        ``trees`` maps tree index to a TreeImage, a list of rules, [] for an
+        empty or invalid tree, or None to leave the tree unchanged. ``spill``
+        is the profile's new list of active (Rule, Action) entries, or None to
+        leave it unchanged. With ``spill_flag`` the active set is taken from
+        ``spill_bank`` instead. ``default_action`` replaces the staged default
+        before the commit takes it.
+        """
+        if not 0 <= profile < self.profiles:
+            raise ModelError(f"profile {profile} is not below PROFILES")
+        current = self.versions[profile][-1]
+        if cycle < current.cycle:
+            raise ModelError(f"commit at cycle {cycle} comes before the last one at {current.cycle}")
+        if actions:
+            self.actions[profile].update(actions)
+        if default_action is not None:
+            self.staged_default[profile] = default_action
+
+        new_trees = list(current.trees)
+        for index, tree in (trees or {}).items():
+            if not 0 <= index < self.trees:
+                raise ModelError(f"tree {index} is not below TREES")
+            if tree is None:
+                continue
+            new_trees[index] = self._tree_version(profile, tree)
+
+        if spill_flag and spill is not None:
+            raise ModelError("give either a spill list or the spill flag")
+        if spill_flag:
+            new_spill = tuple(self.spill_bank.commit(profile, cycle))
+        elif spill is not None:
+            new_spill = tuple(normalize_rules(spill))
+        else:
+            new_spill = current.spill
+
+        _check_ties(new_trees, new_spill)
+        version = Version(
+            cycle,
+            tuple(new_trees),
+            new_spill,
+            self.staged_default[profile],
+            _search_list(new_trees, new_spill),
+        )
+        self.versions[profile].append(version)
+        self.cycles[profile].append(cycle)
+        return version
+
+    def _tree_version(self, profile, tree):
+        if isinstance(tree, TreeImage):
+            if not tree.descriptor.valid:
+                return EMPTY_TREE
+            return TreeVersion(tuple(tree.rules), tree)
+        return TreeVersion(tuple(normalize_rules(tree, self.actions[profile])))
+
+    # uncorrectable errors
+
+    def mark_uncorrectable(self, memory_id, row, from_cycle, word=None):
+        """Marks a stored row as uncorrectable for keys accepted from ``from_cycle`` on.
+
+        For the action memory ``word`` narrows the mark to one action word.
+        """
+        self.marks.setdefault((memory_id, row), []).append([from_cycle, None, word])
+
+    def clear_uncorrectable(self, memory_id, row, cycle):
+        """The row was rewritten: keys accepted from ``cycle`` on read it cleanly."""
+        for mark in self.marks.get((memory_id, row), []):
+            if mark[1] is None:
+                mark[1] = cycle
+
+    def _marked(self, memory_id, row, cycle, word=None):
+        for start, end, marked_word in self.marks.get((memory_id, row), ()):
+            if start <= cycle and (end is None or cycle < end):
+                if word is None or marked_word is None or marked_word == word:
+                    return True
+        return False
+
+    # queries
+
+    def version(self, profile, cycle):
+        """The version of ``profile`` current for a key accepted in ``cycle``."""
+        index = bisect.bisect_right(self.cycles[profile], cycle) - 1
+        if index < 0:
+            raise ModelError(f"cycle {cycle} is before the model's reset")
+        return self.versions[profile][index]
+
+    def fail_action(self, cycle):
+        index = bisect.bisect_right([start for start, _ in self.fail_actions], cycle) - 1
+        if index < 0:
+            raise ModelError(f"cycle {cycle} is before the model's reset")
+        return self.fail_actions[index][1]
+
+    def search(self, key, accept_cycle):
+        """Best matching (rule, action, is_spill) by linear search, or None."""
+        version = self.version(key.profile, accept_cycle)
+        src = key.src_mapped
+        dst = key.dst_mapped
+        for _, compiled, rule, action, is_spill in version.search:
+            (
+                src_mask, src_value, dst_mask, dst_value,
+                src_port_lo, src_port_hi, dst_port_lo, dst_port_hi, length_lo, length_hi,
+                proto_mask, proto_value, vlan_mask, vlan_value, dscp_mask, dscp_value,
+                flags_mask, flags_value, ingress_mask, ingress_value,
+            ) = compiled
+            if (
+                src & src_mask == src_value
+                and dst & dst_mask == dst_value
+                and src_port_lo <= key.src_port <= src_port_hi
+                and dst_port_lo <= key.dst_port <= dst_port_hi
+                and length_lo <= key.frame_length <= length_hi
+                and key.protocol & proto_mask == proto_value
+                and key.vlan & vlan_mask == vlan_value
+                and key.dscp & dscp_mask == dscp_value
+                and key.tcp_flags & flags_mask == flags_value
+                and key.ingress_port & ingress_mask == ingress_value
+            ):
+                return rule, action, is_spill
+        return None
+
+    def path(self, key, accept_cycle, pipelines=None):
+        """Reads of the key's lookup: a list of (memory ID, row) over the trees,
+        and the (memory ID, row, word) of the action read, or None when no tree
+        rule wins. ``pipelines`` limits the walk to some tree pipelines. Every
+        walked tree needs the TreeImage it was committed with."""
+        version = self.version(key.profile, accept_cycle)
+        best = self.search(key, accept_cycle)
+        reads = []
+        action_reads = set()
+        for pipeline, tree in enumerate(version.trees):
+            if pipelines is not None and pipeline not in pipelines:
+                continue
+            if not tree.entries and tree.image is None:
+                continue
+            if tree.image is None:
+                raise ModelError(f"tree {pipeline} of profile {key.profile} was committed without an image")
+            walked = walk(tree.image, key, strict=False)
+            reads.extend(walked.reads)
+            if best is not None and not best[2] and walked.hit and walked.rule.rank == best[0].rank:
+                action_reads.add(walked.action_read(self.geometry))
+        if len(action_reads) > 1:
+            raise ModelError(
+                f"rule {best[0].rule_id} wins in several trees with different action words; "
+                "which one is read is not specified"
+            )
+        return reads, (action_reads.pop() if action_reads else None)
+
+    def reads(self, key, accept_cycle, memory_id, row, word=None):
+        """True when the key's path reads (memory ID, row), or one action word of it."""
+        if memory_id == MEMORY_ID_ACTION:
+            action_read = self.path(key, accept_cycle)[1]
+            if action_read is None or action_read[:2] != (memory_id, row):
+                return False
+            return word is None or action_read[2] == word
+        tree_reads = self.path(key, accept_cycle, pipelines={memory_id // 16})[0]
+        return (memory_id, row) in tree_reads
+
+    def _uncorrectable(self, key, accept_cycle):
+        active = [
+            (memory_id, row)
+            for (memory_id, row), marks in self.marks.items()
+            if any(start <= accept_cycle and (end is None or accept_cycle < end) for start, end, _ in marks)
+        ]
+        if not active:
+            return False
+        if any(memory_id == MEMORY_ID_ACTION for memory_id, _ in active):
+            pipelines = None
+        else:
+            pipelines = {memory_id // 16 for memory_id, _ in active}
+        tree_reads, action_read = self.path(key, accept_cycle, pipelines)
+        for memory_id, row in tree_reads:
+            if self._marked(memory_id, row, accept_cycle):
+                return True
+        if action_read is not None:
+            memory_id, row, word = action_read
+            return self._marked(memory_id, row, accept_cycle, word)
+        return False
+
+    def classify(self, key, accept_cycle):
+        """Expected Result of ``key`` accepted in ``accept_cycle``."""
+        if not 0 <= key.profile < self.profiles:
+            return Result(tag=key.tag, err_bad_key=1, action=self.fail_action(accept_cycle))
+        if self._uncorrectable(key, accept_cycle):
+            return Result(tag=key.tag, err_uncorrectable=1, action=self.fail_action(accept_cycle))
+        best = self.search(key, accept_cycle)
+        if best is None:
+            version = self.version(key.profile, accept_cycle)
+            return Result(tag=key.tag, action=version.default_action)
+        rule, action, is_spill = best
+        return Result(tag=key.tag, rule_id=rule.rule_id, hit=1, spill_hit=int(is_spill), action=action)
+
+    def expected(self, key, accept_cycle):
+        """classify() as the 64-bit result word."""
+        return self.classify(key, accept_cycle).to_int()
+
+
+def linear_winner(rules, key):
+    """Winner of a list of Rules or (Rule, Action) pairs by Rule.matches, for cross-checks."""
+    best = None
+    for item in rules:
+        rule = item if isinstance(item, Rule) else item[0]
+        if rule.matches(key) and (best is None or rule.rank < best.rank):
+            best = rule
+    return best

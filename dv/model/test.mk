@@ -1,0 +1,11 @@
+# self-checks of the reference model, the image builder and the rule-set generators
+
+TESTS += model-py
+.PHONY: test-model-py
+test-model-py: $(VENV_STAMP)
+	@rm -rf $(BUILD)/model-py && mkdir -p $(BUILD)/model-py
+	@echo "run model-py with pytest"
+	@cd $(BUILD)/model-py && PYTHONDONTWRITEBYTECODE=1 timeout $(TEST_TIMEOUT) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=results.xml \
+	  $(abspath dv/model/tests) > sim.log 2>&1; echo $$? > sim.rc
+	@$(PYTHON) dv/scripts/check_results.py --name model-py --dir $(BUILD)/model-py

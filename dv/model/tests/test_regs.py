@@ -1,0 +1,74 @@
+import re
+from pathlib import Path
+
+import pytest
+
+from skmodel import regs
+
+SPEC = Path(__file__).resolve().parents[3] / "doc" / "interface.rst"
+
+
+def spec_registers():
+    """{name: offset} from the register table of the Control registers section."""
+    text = SPEC.read_text()
+    start = text.index("\nControl registers\n")
+    end = text.index("\n.. list-table:: Counters", start)
+    table = text[start:end]
+    row = re.compile(r"\* - (0x[0-9A-Fa-f]+)(?: \+ \d+[a-z])?(?: to 0x[0-9A-Fa-f]+)?\s*\n\s*- ``(\w+)")
+    found = {}
+    for offset, name in row.findall(table):
+        name = re.sub(r"\d+$", "", name) if name.startswith("SPILL_STAGE") else name
+        found[name] = int(offset, 16)
+    return found
+
+
+def test_header_offsets_match_spec():
+    table = spec_registers()
+    assert len(table) >= 30, "register table of the specification not found"
+    for name, offset in table.items():
+        if name == "SPILL_STAGE":
+            assert regs.SPILL_STAGE(0) == offset
+            assert regs.SPILL_STAGE(15) == offset + 60
+        elif name in ("DEFAULT_ACTION", "COUNTER"):
+            assert getattr(regs, name)(0) == offset
+            assert getattr(regs, name)(3) == offset + 12
+        else:
+            assert regs.offset(name) == offset, name
+
+
+def test_field_macros():
+    assert regs.COMMIT_WORD(5, 0b1010, 1) == 5 | 0b1010 << 8 | 1 << 16
+    assert regs.DESC_WRITE_WORD(63, 3) == 63 | 3 << 8
+    assert regs.REGION_SELECT_WORD(127, 2, 9) == 127 | 2 << 8 | 9 << 12
+    assert regs.REGION_BOUNDS_WORD(0x1234, 0xABCD) == 0x1234 | 0xABCD << 16
+    assert regs.SPILL_LOAD_WORD(63, 17) == 63 | 17 << 8
+    assert regs.IMG_ADDR(9, 3, 127, 0x40) == 9 << 36 | 3 << 34 | 127 << 27 | 0x40
+    assert regs.MEM_ID(3, 15) == 0x3F
+    assert regs.MEM_ID_ACTION == 0x40
+    assert regs.ID_VALUE == 0x534B0100
+    codes = [regs.COMMIT_OK, regs.COMMIT_NOT_ARMED, regs.COMMIT_REGION_BUSY, regs.COMMIT_ROWS_PENDING,
+             regs.COMMIT_BAD_PROFILE, regs.COMMIT_BAD_MASK]
+    assert codes == [0, 1, 2, 3, 4, 5]
+
+
+def test_missing_name_fails_loudly():
+    with pytest.raises(AttributeError, match="SK_ACL_NO_SUCH_REGISTER"):
+        regs.NO_SUCH_REGISTER
+    with pytest.raises(KeyError):
+        regs.offset("NO_SUCH_REGISTER")
+
+
+def test_incomplete_header_is_refused(tmp_path):
+    header = tmp_path / "partial.h"
+    header.write_text("#define SK_ACL_ID 0x0000u\n")
+    with pytest.raises(regs.HeaderError, match="SK_ACL_COMMIT"):
+        regs.load(header)
+    with pytest.raises(regs.HeaderError, match="not found"):
+        regs.load(tmp_path / "absent.h")
+
+
+def test_unreadable_macro_is_refused(tmp_path):
+    header = tmp_path / "odd.h"
+    header.write_text('#define SK_ACL_NAME "text"\n')
+    with pytest.raises(regs.HeaderError):
+        regs.parse(header)
