@@ -66,6 +66,7 @@ TESTS :=
 include tools/sim.mk
 include tools/flow.mk
 include $(sort $(wildcard dv/unit/*/test.mk))
+include dv/model/test.mk
 include dv/tests.mk
 
 RUN_TESTS ?= $(TESTS)
