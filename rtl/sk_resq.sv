@@ -1,0 +1,100 @@
+module sk_resq
+  import sk_pkg::*;
+(
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_push,
+    input  result_t             i_result,
+    output logic                o_res_tvalid,
+    input  logic                i_res_tready,
+    output logic    [RES_W-1:0] o_res_tdata,
+    output logic                o_pop
+);
+
+  localparam int DEPTH = RESULT_FIFO_DEPTH;
+  localparam int INDEX_W = $clog2(DEPTH);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
+
+  result_t entry_r[DEPTH];
+  logic [INDEX_W-1:0] head_r;
+  logic [INDEX_W-1:0] tail_r;
+  logic [COUNT_W-1:0] count_r;
+  logic out_valid_r;
+  result_t out_data_r;
+
+  result_t head_entry;
+  logic out_load;
+  logic take_entry;
+  logic bypass;
+  logic store;
+
+  // and-or select so that no index past the last entry is read
+  always_comb begin
+    head_entry = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      head_entry |= entry_r[index] & {$bits(result_t) {head_r == INDEX_W'(index)}};
+    end
+  end
+
+  // the output register takes the oldest entry, or a push straight into an empty queue
+  assign o_pop = out_valid_r && i_res_tready;
+  assign out_load = !out_valid_r || i_res_tready;
+  assign take_entry = out_load && (count_r != '0);
+  assign bypass = out_load && (count_r == '0) && i_push;
+  assign store = i_push && !bypass;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_data_r  <= '0;
+    end else if (out_load) begin
+      out_valid_r <= take_entry || bypass;
+      if (take_entry) out_data_r <= head_entry;
+      else if (bypass) out_data_r <= i_result;
+    end
+  end
+
+  // entries
+  always_ff @(posedge i_clk) begin
+    if (store) entry_r[tail_r] <= i_result;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+    end else begin
+      if (take_entry) head_r <= (head_r == LAST_INDEX) ? '0 : head_r + 1'b1;
+      if (store) tail_r <= (tail_r == LAST_INDEX) ? '0 : tail_r + 1'b1;
+      if (store && !take_entry) count_r <= count_r + 1'b1;
+      if (!store && take_entry) count_r <= count_r - 1'b1;
+    end
+  end
+
+  assign o_res_tvalid = out_valid_r;
+  assign o_res_tdata  = RES_W'(out_data_r);
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> count_r < COUNT_W'(DEPTH));
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+
+  a_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_tvalid && !i_res_tready |=> o_res_tvalid);
+
+  a_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_tvalid && !i_res_tready |=> $stable(
+      o_res_tdata
+  ));
+
+  a_no_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> o_res_tvalid);
+`endif
+
+endmodule
