@@ -752,11 +752,16 @@ Control registers
 -----------------
 
 The control port is an AXI4-Lite slave with 32-bit registers at 16-bit byte
-addresses. It accepts one write per cycle and executes writes in order. A
-write whose ``wstrb`` is not ``0xF`` is refused with SLVERR. A write to an
-unmapped address, or a read of one, gets DECERR (read data zero). A write to a
-read-only register gets SLVERR. A refused write changes nothing. A read returns
-the effect of every write whose B was already offered.
+addresses. It accepts one write per cycle and executes writes in order.
+Address bits 1:0 are ignored. A write to an unmapped address, or a read of
+one, gets DECERR with read data zero. A write whose ``wstrb`` is not ``0xF``
+to a mapped address is refused with SLVERR. A write to a read-only register,
+and a read of a write-only one, get SLVERR with read data zero. A read of
+``REGION_BOUNDS`` or ``REGION_STATE`` while ``REGION_SELECT`` is out of range,
+of ``SPILL_STATE`` while ``SPILL_SELECT`` is not below ``SPILL``, or of
+``DEFAULT_ACTION[p]`` for ``p >= PROFILES`` gets SLVERR with data zero. A
+refused write changes nothing. A read returns the effect of every write whose B
+was already offered.
 
 .. list-table::
    :header-rows: 1

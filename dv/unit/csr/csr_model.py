@@ -1,0 +1,403 @@
+"""Cycle model of the control registers, written from the register description."""
+
+from dataclasses import dataclass, field
+
+OKAY = 0
+SLVERR = 2
+DECERR = 3
+
+ID_VALUE = 0x534B0100
+LATENCY = 38
+ACTION_MASK = (1 << 29) - 1
+ACTION_RESET = 3
+DESC_HIGH_MASK = (1 << 22) - 1
+STAGE_WORDS = 16
+COMMIT_OK = 0
+
+# offsets
+ID = 0x000
+CONFIG0 = 0x004
+CONFIG1 = 0x008
+STATUS = 0x010
+INT_STATUS = 0x020
+INT_ENABLE = 0x024
+FAIL_ACTION = 0x030
+COMMIT = 0x040
+COMMIT_STATUS = 0x044
+DESC_DATA0 = 0x050
+DESC_DATA1 = 0x054
+DESC_WRITE = 0x058
+REGION_SELECT = 0x060
+REGION_BOUNDS = 0x064
+REGION_STATE = 0x068
+SPILL_STAGE = 0x080
+SPILL_LOAD = 0x0C0
+SPILL_DISARM = 0x0C4
+SPILL_SELECT = 0x0C8
+SPILL_STATE = 0x0CC
+DEFAULT_ACTION = 0x100
+COUNTERS = 0x200
+
+# counter indices; 7 (corrected errors) and 10 (lost reports) are not mapped yet
+COUNT_KEYS = 0
+COUNT_RESULTS = 1
+COUNT_HITS = 2
+COUNT_SPILL_HITS = 3
+COUNT_MISSES = 4
+COUNT_UNCORRECTABLE = 5
+COUNT_BAD_KEYS = 6
+COUNT_IMAGE_ERRORS = 8
+COUNT_COMMIT_REFUSALS = 9
+COUNTER_SLOTS = 11
+MAPPED_COUNTERS = (0, 1, 2, 3, 4, 5, 6, 8, 9)
+
+# result event bits, key in the top bit
+EVENT_KEY = 6
+EVENT_COUNTERS = {
+    5: COUNT_RESULTS,
+    4: COUNT_HITS,
+    3: COUNT_SPILL_HITS,
+    2: COUNT_MISSES,
+    1: COUNT_UNCORRECTABLE,
+    0: COUNT_BAD_KEYS,
+}
+
+INT_COMMIT_REFUSED = 1 << 0
+INT_IMAGE_ERROR = 1 << 1
+INT_IMPLEMENTED = INT_COMMIT_REFUSED | INT_IMAGE_ERROR
+
+READ_ONLY = {ID, CONFIG0, CONFIG1, STATUS, COMMIT_STATUS, REGION_STATE, SPILL_STATE}
+WRITE_ONLY = {COMMIT, DESC_WRITE, SPILL_LOAD, SPILL_DISARM}
+SINGLE = {
+    ID, CONFIG0, CONFIG1, STATUS, INT_STATUS, INT_ENABLE, FAIL_ACTION, COMMIT, COMMIT_STATUS,
+    DESC_DATA0, DESC_DATA1, DESC_WRITE, REGION_SELECT, REGION_BOUNDS, REGION_STATE, SPILL_LOAD,
+    SPILL_DISARM, SPILL_SELECT, SPILL_STATE,
+}
+
+
+def decode(address):
+    """Register name and index for a byte address, or None when unmapped."""
+    word = address & ~3 & 0xFFFF
+    if word in SINGLE:
+        return word, 0
+    if SPILL_STAGE <= word < SPILL_STAGE + 4 * STAGE_WORDS:
+        return SPILL_STAGE, (word - SPILL_STAGE) // 4
+    if DEFAULT_ACTION <= word < DEFAULT_ACTION + 4 * 64:
+        return DEFAULT_ACTION, (word - DEFAULT_ACTION) // 4
+    if COUNTERS <= word < COUNTERS + 4 * COUNTER_SLOTS:
+        index = (word - COUNTERS) // 4
+        if index in MAPPED_COUNTERS:
+            return COUNTERS, index
+    return None, 0
+
+
+@dataclass
+class Params:
+    profiles: int = 16
+    trees: int = 4
+    leaf_size: int = 8
+    rules: int = 32768
+    spill: int = 64
+    regions: int = 32
+
+
+@dataclass
+class Snapshot:
+    """What a read sampled in one cycle can return."""
+
+    registers: dict
+    counts: list
+    fail_action: int
+    default_staged: list
+    region_bounds: int
+    region_state: int
+    region_pending: int
+    spill_state: int
+    init_done: int
+    update_idle: int
+    epoch: int
+
+
+@dataclass
+class Command:
+    kind: str
+    fields: tuple
+
+    def __str__(self):
+        return f"{self.kind}{self.fields}"
+
+
+@dataclass
+class CsrModel:
+    params: Params
+    registers: dict = field(default_factory=dict)
+    counts: list = field(default_factory=list)
+    event_pipe: list = field(default_factory=list)
+    commands: dict = field(default_factory=dict)
+    b_valid: bool = False
+    b_resp: int = OKAY
+    wait_commit: bool = False
+    wait_bounds: bool = False
+    wait_load: bool = False
+
+    def __post_init__(self):
+        self.reset()
+
+    def reset(self):
+        self.registers = {
+            "int_status": 0,
+            "int_enable": 0,
+            "desc_low": 0,
+            "desc_high": 0,
+            "region_index": 0,
+            "region_pipeline": 0,
+            "region_mem": 0,
+            "spill_select": 0,
+            "commit_code": COMMIT_OK,
+            "commit_refusals": 0,
+            "stage": [0] * STAGE_WORDS,
+        }
+        self.counts = [0] * COUNTER_SLOTS
+        self.event_pipe = [0] * COUNTER_SLOTS
+        self.commands = {}
+        self.b_valid = False
+        self.b_resp = OKAY
+        self.wait_commit = False
+        self.wait_bounds = False
+        self.wait_load = False
+
+    # selections as the registers hold them
+    def region_key(self):
+        r = self.registers
+        return r["region_pipeline"], r["region_index"], r["region_mem"]
+
+    def region_selected(self):
+        pipeline, index, mem = self.region_key()
+        p = self.params
+        return index < p.regions and pipeline < p.trees and mem <= 9
+
+    def irq(self):
+        r = self.registers
+        return int(bool(r["int_status"] & r["int_enable"]))
+
+    def write_slot_free(self, bready):
+        if self.wait_commit or self.wait_bounds or self.wait_load:
+            return False
+        return not self.b_valid or bool(bready)
+
+    def b_offer(self, commit_rsp_valid, commit_code):
+        """BVALID and BRESP in this cycle."""
+        if self.wait_commit and commit_rsp_valid:
+            return True, OKAY if commit_code == COMMIT_OK else SLVERR
+        return self.b_valid, self.b_resp
+
+    def expect_command(self, cycle, command):
+        assert cycle not in self.commands, "model issued two commands for one cycle"
+        self.commands[cycle] = command
+
+    def stage_data(self):
+        data = 0
+        for index, word in enumerate(self.registers["stage"]):
+            data |= word << (32 * index)
+        return data
+
+    def write(self, cycle, address, data, strobe):
+        """A write handshaken in this cycle; returns its response when immediate."""
+        p = self.params
+        r = self.registers
+        name, index = decode(address)
+        if name is None:
+            return DECERR
+        if name in READ_ONLY or name == COUNTERS or strobe != 0xF:
+            return SLVERR
+        nxt = cycle + 1
+        if name == INT_STATUS:
+            r["int_status"] &= ~data
+        elif name == INT_ENABLE:
+            r["int_enable"] = data & INT_IMPLEMENTED
+        elif name == FAIL_ACTION:
+            self.expect_command(nxt, Command("fail", (data & ACTION_MASK,)))
+        elif name == COMMIT:
+            fields = (data & 0x3F, (data >> 8) & 0xF, (data >> 16) & 1)
+            self.expect_command(nxt, Command("commit", fields))
+            self.wait_commit = True
+            return None
+        elif name == DESC_DATA0:
+            r["desc_low"] = data
+        elif name == DESC_DATA1:
+            r["desc_high"] = data & DESC_HIGH_MASK
+        elif name == DESC_WRITE:
+            profile, tree = data & 0x3F, (data >> 8) & 0x3
+            if profile >= p.profiles or tree >= p.trees:
+                return SLVERR
+            descriptor = (r["desc_high"] << 32) | r["desc_low"]
+            self.expect_command(nxt, Command("desc", (profile, tree, descriptor)))
+        elif name == REGION_SELECT:
+            r["region_index"] = data & 0x7F
+            r["region_pipeline"] = (data >> 8) & 0x3
+            r["region_mem"] = (data >> 12) & 0xF
+        elif name == REGION_BOUNDS:
+            if not self.region_selected():
+                return SLVERR
+            self.expect_command(nxt, Command("bounds", self.region_key() + (data,)))
+            self.wait_bounds = True
+            return None
+        elif name == SPILL_STAGE:
+            r["stage"][index] = data
+        elif name == SPILL_LOAD:
+            fields = (data & 0x3F, (data >> 8) & 0x3F, self.stage_data())
+            self.expect_command(nxt, Command("load", fields))
+            self.wait_load = True
+            return None
+        elif name == SPILL_DISARM:
+            entry = data & 0x3F
+            if entry >= p.spill:
+                return SLVERR
+            self.expect_command(nxt, Command("disarm", (entry,)))
+        elif name == SPILL_SELECT:
+            r["spill_select"] = data & 0x3F
+        elif name == DEFAULT_ACTION:
+            if index >= p.profiles:
+                return SLVERR
+            self.expect_command(nxt, Command("default", (index, data & ACTION_MASK)))
+        return OKAY
+
+    def edge(self, cycle, inputs, handshake):
+        """Advance over the clock edge that ends this cycle.
+
+        inputs holds what the bench drove in the cycle; handshake is None or the
+        (address, data, strobe) of a write taken in the cycle.
+        """
+        r = self.registers
+        if not inputs["rst_n"]:
+            self.reset()
+            return
+
+        # response channel
+        bvalid, _ = self.b_offer(inputs["commit_rsp_valid"], inputs["commit_rsp_code"])
+        commit_done = self.wait_commit and inputs["commit_rsp_valid"]
+        commit_refused = commit_done and inputs["commit_rsp_code"] != COMMIT_OK
+        if bvalid and inputs["bready"]:
+            self.b_valid = False
+        elif commit_done:
+            self.b_valid = True
+            self.b_resp = SLVERR if commit_refused else OKAY
+        if commit_done:
+            self.wait_commit = False
+            r["commit_code"] = inputs["commit_rsp_code"]
+            if commit_refused:
+                r["commit_refusals"] = min(r["commit_refusals"] + 1, 0xFFFF)
+        if self.wait_bounds and inputs["bounds_done"]:
+            self.wait_bounds = False
+            self.b_valid = True
+            self.b_resp = OKAY if inputs["bounds_ok"] else SLVERR
+        if self.wait_load:
+            self.wait_load = False
+            self.b_valid = True
+            self.b_resp = OKAY if inputs["spill_load_ok"] else SLVERR
+
+        # interrupt sources; a write-one-to-clear in the same cycle loses to them
+        int_set = 0
+        if commit_refused:
+            int_set |= INT_COMMIT_REFUSED
+        if inputs["image_error"]:
+            int_set |= INT_IMAGE_ERROR
+
+        # counters see their events one cycle late
+        for index in range(COUNTER_SLOTS):
+            self.counts[index] = (self.counts[index] + self.event_pipe[index]) & 0xFFFFFFFF
+        events = inputs["events"]
+        pipe = [0] * COUNTER_SLOTS
+        pipe[COUNT_KEYS] = int(bool(inputs["key_accepted"] or (events >> EVENT_KEY) & 1))
+        for bit, index in EVENT_COUNTERS.items():
+            pipe[index] = (events >> bit) & 1
+        pipe[COUNT_IMAGE_ERRORS] = int(bool(inputs["image_error"]))
+        pipe[COUNT_COMMIT_REFUSALS] = int(bool(commit_refused))
+        self.event_pipe = pipe
+
+        if handshake is not None:
+            address, data, strobe = handshake
+            response = self.write(cycle, address, data, strobe)
+            if response is not None:
+                self.b_valid = True
+                self.b_resp = response
+
+        r["int_status"] = (r["int_status"] | int_set) & INT_IMPLEMENTED
+
+    def snapshot(self, stubs, inputs):
+        r = dict(self.registers)
+        r["stage"] = list(self.registers["stage"])
+        key = self.region_key()
+        return Snapshot(
+            registers=r,
+            counts=list(self.counts),
+            fail_action=stubs.fail_action,
+            default_staged=list(stubs.default_staged),
+            region_bounds=stubs.region_bounds.get(key, 0),
+            region_state=stubs.region_state_of(key),
+            region_pending=stubs.region_pending_of(key),
+            spill_state=stubs.spill_state_of(r["spill_select"]),
+            init_done=inputs["init_done"],
+            update_idle=inputs["update_idle"],
+            epoch=inputs["epoch"],
+        )
+
+    def read(self, address, snap):
+        """Data and response of a read sampled in the snapshot's cycle."""
+        p = self.params
+        r = snap.registers
+        name, index = decode(address)
+        if name is None:
+            return 0, DECERR
+        if name in WRITE_ONLY:
+            return 0, SLVERR
+        if name == ID:
+            return ID_VALUE, OKAY
+        if name == CONFIG0:
+            value = p.profiles | p.trees << 8 | p.leaf_size << 12 | p.spill << 16
+            return value | LATENCY << 24, OKAY
+        if name == CONFIG1:
+            return p.rules | p.regions << 17, OKAY
+        if name == STATUS:
+            return snap.init_done | snap.update_idle << 1, OKAY
+        if name == INT_STATUS:
+            return r["int_status"], OKAY
+        if name == INT_ENABLE:
+            return r["int_enable"], OKAY
+        if name == FAIL_ACTION:
+            return snap.fail_action, OKAY
+        if name == COMMIT_STATUS:
+            return r["commit_code"] | r["commit_refusals"] << 16, OKAY
+        if name == DESC_DATA0:
+            return r["desc_low"], OKAY
+        if name == DESC_DATA1:
+            return r["desc_high"], OKAY
+        if name == REGION_SELECT:
+            value = r["region_index"] | r["region_pipeline"] << 8 | r["region_mem"] << 12
+            return value, OKAY
+        selected = (
+            r["region_index"] < p.regions and r["region_pipeline"] < p.trees
+            and r["region_mem"] <= 9
+        )
+        if name == REGION_BOUNDS:
+            return (snap.region_bounds, OKAY) if selected else (0, SLVERR)
+        if name == REGION_STATE:
+            if not selected:
+                return 0, SLVERR
+            state = 2 if snap.region_state == 3 else snap.region_state
+            return state | snap.region_pending << 16, OKAY
+        if name == SPILL_STAGE:
+            return r["stage"][index], OKAY
+        if name == SPILL_SELECT:
+            return r["spill_select"], OKAY
+        if name == SPILL_STATE:
+            if r["spill_select"] >= p.spill:
+                return 0, SLVERR
+            return snap.spill_state, OKAY
+        if name == DEFAULT_ACTION:
+            if index >= p.profiles:
+                return 0, SLVERR
+            return snap.default_staged[index], OKAY
+        if name == COUNTERS:
+            return snap.counts[index], OKAY
+        raise AssertionError(f"read of {address:#x} not modelled")

@@ -1,0 +1,191 @@
+module sk_csr_tb
+  import sk_pkg::*;
+#(
+    parameter int PROFILES = 16,
+    parameter int TREES = 4,
+    parameter int LEAF_SIZE = 8,
+    parameter int RULES = 32768,
+    parameter int SPILL = 64,
+    parameter int REGIONS = 2 * PROFILES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // control port
+    input  logic [CSR_ADDR_W-1:0] s_csr_awaddr,
+    input  logic [           2:0] s_csr_awprot,
+    input  logic                  s_csr_awvalid,
+    output logic                  s_csr_awready,
+    input  logic [          31:0] s_csr_wdata,
+    input  logic [           3:0] s_csr_wstrb,
+    input  logic                  s_csr_wvalid,
+    output logic                  s_csr_wready,
+    output logic [           1:0] s_csr_bresp,
+    output logic                  s_csr_bvalid,
+    input  logic                  s_csr_bready,
+    input  logic [CSR_ADDR_W-1:0] s_csr_araddr,
+    input  logic [           2:0] s_csr_arprot,
+    input  logic                  s_csr_arvalid,
+    output logic                  s_csr_arready,
+    output logic [          31:0] s_csr_rdata,
+    output logic [           1:0] s_csr_rresp,
+    output logic                  s_csr_rvalid,
+    input  logic                  s_csr_rready,
+
+    // descriptors and actions
+    output logic                     desc_write_valid,
+    output logic [    PROFILE_W-1:0] desc_write_profile,
+    output logic [       TREE_W-1:0] desc_write_tree,
+    output logic [       DESC_W-1:0] desc_write_descriptor,
+    output logic                     default_write_valid,
+    output logic [    PROFILE_W-1:0] default_write_profile,
+    output logic [ACTION_DATA_W-1:0] default_write_action,
+    output logic [    PROFILE_W-1:0] default_select,
+    input  logic [ACTION_DATA_W-1:0] default_staged,
+    output logic                     fail_write_valid,
+    output logic [ACTION_DATA_W-1:0] fail_write_action,
+    input  logic [ACTION_DATA_W-1:0] fail_action,
+
+    // commits
+    output logic                 commit_req_valid,
+    output logic [PROFILE_W-1:0] commit_req_profile,
+    output logic [MAX_TREES-1:0] commit_req_tree_mask,
+    output logic                 commit_req_spill,
+    input  logic                 commit_rsp_valid,
+    input  logic [          3:0] commit_rsp_code,
+
+    // regions
+    output logic                bounds_write_valid,
+    output logic [  TREE_W-1:0] bounds_write_pipeline,
+    output logic [REGION_W-1:0] bounds_write_region,
+    output logic [         3:0] bounds_write_mem,
+    output logic [        31:0] bounds_write_bounds,
+    input  logic                bounds_done,
+    input  logic                bounds_ok,
+    output logic [  TREE_W-1:0] region_pipeline,
+    output logic [REGION_W-1:0] region_index,
+    output logic [         3:0] region_mem,
+    input  logic [        31:0] region_bounds,
+    input  logic [         1:0] region_state,
+    input  logic [        15:0] region_pending,
+
+    // spill bank
+    output logic                     spill_load_valid,
+    output logic [SPILL_INDEX_W-1:0] spill_load_entry,
+    output logic [    PROFILE_W-1:0] spill_load_owner,
+    output logic [SPILL_ENTRY_W-1:0] spill_load_data,
+    input  logic                     spill_load_ok,
+    output logic                     spill_disarm_valid,
+    output logic [SPILL_INDEX_W-1:0] spill_disarm_entry,
+    output logic [SPILL_INDEX_W-1:0] spill_select,
+    input  logic [             31:0] spill_state,
+
+    // status and events
+    input  logic                              init_done,
+    input  logic                              update_idle,
+    input  logic                              key_accepted,
+    input  logic [$bits(result_events_t)-1:0] events,
+    input  logic                              image_error,
+    input  logic [               EPOCH_W-1:0] epoch,
+    output logic                              irq
+);
+
+  desc_write_t desc_write;
+  default_write_t default_write;
+  fail_write_t fail_write;
+  commit_req_t commit_req;
+  commit_rsp_t commit_rsp;
+  bounds_write_t bounds_write;
+  mem_e region_mem_sel;
+  spill_load_t spill_load;
+  spill_disarm_t spill_disarm;
+
+  assign commit_rsp = '{valid: commit_rsp_valid, code: commit_code_e'(commit_rsp_code)};
+
+  sk_csr #(
+      .PROFILES (PROFILES),
+      .TREES    (TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .RULES    (RULES),
+      .SPILL    (SPILL),
+      .REGIONS  (REGIONS)
+  ) u_csr (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_csr_awaddr     (s_csr_awaddr),
+      .i_csr_awprot     (s_csr_awprot),
+      .i_csr_awvalid    (s_csr_awvalid),
+      .o_csr_awready    (s_csr_awready),
+      .i_csr_wdata      (s_csr_wdata),
+      .i_csr_wstrb      (s_csr_wstrb),
+      .i_csr_wvalid     (s_csr_wvalid),
+      .o_csr_wready     (s_csr_wready),
+      .o_csr_bresp      (s_csr_bresp),
+      .o_csr_bvalid     (s_csr_bvalid),
+      .i_csr_bready     (s_csr_bready),
+      .i_csr_araddr     (s_csr_araddr),
+      .i_csr_arprot     (s_csr_arprot),
+      .i_csr_arvalid    (s_csr_arvalid),
+      .o_csr_arready    (s_csr_arready),
+      .o_csr_rdata      (s_csr_rdata),
+      .o_csr_rresp      (s_csr_rresp),
+      .o_csr_rvalid     (s_csr_rvalid),
+      .i_csr_rready     (s_csr_rready),
+      .o_desc_write     (desc_write),
+      .o_default_write  (default_write),
+      .o_default_select (default_select),
+      .i_default_staged (action_t'(default_staged)),
+      .o_fail_write     (fail_write),
+      .i_fail_action    (action_t'(fail_action)),
+      .o_commit_req     (commit_req),
+      .i_commit_rsp     (commit_rsp),
+      .o_bounds_write   (bounds_write),
+      .i_bounds_done    (bounds_done),
+      .i_bounds_ok      (bounds_ok),
+      .o_region_pipeline(region_pipeline),
+      .o_region_index   (region_index),
+      .o_region_mem     (region_mem_sel),
+      .i_region_bounds  (bounds_t'(region_bounds)),
+      .i_region_state   (region_state_e'(region_state)),
+      .i_region_pending (region_pending),
+      .o_spill_load     (spill_load),
+      .i_spill_load_ok  (spill_load_ok),
+      .o_spill_disarm   (spill_disarm),
+      .o_spill_select   (spill_select),
+      .i_spill_state    (spill_state),
+      .i_init_done      (init_done),
+      .i_update_idle    (update_idle),
+      .i_key_accepted   (key_accepted),
+      .i_events         (result_events_t'(events)),
+      .i_image_error    (image_error),
+      .i_epoch          (epoch),
+      .o_irq            (irq)
+  );
+
+  assign desc_write_valid = desc_write.valid;
+  assign desc_write_profile = desc_write.profile;
+  assign desc_write_tree = desc_write.tree;
+  assign desc_write_descriptor = desc_write.descriptor;
+  assign default_write_valid = default_write.valid;
+  assign default_write_profile = default_write.profile;
+  assign default_write_action = default_write.action;
+  assign fail_write_valid = fail_write.valid;
+  assign fail_write_action = fail_write.action;
+  assign commit_req_valid = commit_req.valid;
+  assign commit_req_profile = commit_req.profile;
+  assign commit_req_tree_mask = commit_req.tree_mask;
+  assign commit_req_spill = commit_req.spill;
+  assign bounds_write_valid = bounds_write.valid;
+  assign bounds_write_pipeline = bounds_write.pipeline;
+  assign bounds_write_region = bounds_write.region;
+  assign bounds_write_mem = bounds_write.mem;
+  assign bounds_write_bounds = bounds_write.bounds;
+  assign region_mem = region_mem_sel;
+  assign spill_load_valid = spill_load.valid;
+  assign spill_load_entry = spill_load.entry;
+  assign spill_load_owner = spill_load.owner;
+  assign spill_load_data = spill_load.data;
+  assign spill_disarm_valid = spill_disarm.valid;
+  assign spill_disarm_entry = spill_disarm.entry;
+
+endmodule

@@ -1,0 +1,691 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+import csr_model as m
+
+COMMAND_SIGNALS = {
+    "desc": ("desc_write_valid", ("desc_write_profile", "desc_write_tree", "desc_write_descriptor")),
+    "default": ("default_write_valid", ("default_write_profile", "default_write_action")),
+    "fail": ("fail_write_valid", ("fail_write_action",)),
+    "commit": (
+        "commit_req_valid",
+        ("commit_req_profile", "commit_req_tree_mask", "commit_req_spill"),
+    ),
+    "bounds": (
+        "bounds_write_valid",
+        (
+            "bounds_write_pipeline",
+            "bounds_write_region",
+            "bounds_write_mem",
+            "bounds_write_bounds",
+        ),
+    ),
+    "load": ("spill_load_valid", ("spill_load_entry", "spill_load_owner", "spill_load_data")),
+    "disarm": ("spill_disarm_valid", ("spill_disarm_entry",)),
+}
+
+
+class Stubs:
+    """Stand-ins for the units behind the registers: the root, update and spill units."""
+
+    def __init__(self, params, rng):
+        self.params = params
+        self.rng = rng
+        self.region_bounds = {}
+        self.region_states = {}
+        self.spill_states = {}
+        self.free = [rng.random() < 0.7 for _ in range(64)]
+        self.commit_due = None
+        self.bounds_due = None
+        self.reset()
+
+    def reset(self):
+        self.fail_action = m.ACTION_RESET
+        self.default_staged = [m.ACTION_RESET] * 64
+        self.commit_due = None
+        self.bounds_due = None
+
+    def region_bounds_of(self, key):
+        if key not in self.region_bounds:
+            self.region_bounds[key] = self.rng.getrandbits(32)
+        return self.region_bounds[key]
+
+    def region_state_of(self, key):
+        if key not in self.region_states:
+            self.region_states[key] = (self.rng.randrange(4), self.rng.getrandbits(16))
+        return self.region_states[key][0]
+
+    def region_pending_of(self, key):
+        self.region_state_of(key)
+        return self.region_states[key][1]
+
+    def spill_state_of(self, entry):
+        if entry not in self.spill_states:
+            self.spill_states[entry] = self.rng.getrandbits(32)
+        return self.spill_states[entry]
+
+    def churn(self):
+        rng = self.rng
+        if rng.random() < 0.05 and self.region_states:
+            key = rng.choice(list(self.region_states))
+            self.region_states[key] = (rng.randrange(4), rng.getrandbits(16))
+        if rng.random() < 0.05:
+            self.spill_states[rng.randrange(64)] = rng.getrandbits(32)
+        if rng.random() < 0.05:
+            entry = rng.randrange(64)
+            self.free[entry] = not self.free[entry]
+
+
+class CsrBench:
+    def __init__(self, dut, seed, bready=0.8, rready=0.8, event_rate=0.3):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.params = m.Params(
+            profiles=int(dut.PROFILES.value),
+            trees=int(dut.TREES.value),
+            leaf_size=int(dut.LEAF_SIZE.value),
+            rules=int(dut.RULES.value),
+            spill=int(dut.SPILL.value),
+            regions=int(dut.REGIONS.value),
+        )
+        self.model = m.CsrModel(self.params)
+        self.stubs = Stubs(self.params, self.rng)
+        self.cycle = 0
+        self.rst_n = 0
+        self.bready = bready
+        self.rready = rready
+        self.event_rate = event_rate
+        self.commit_delay = (1, 6)
+        self.write_queue = deque()
+        self.read_queue = deque()
+        self.reads_open = deque()
+        self.read_results = []
+        self.write_results = []
+        self.writes_open = deque()
+        self.current_write = None
+        self.w_delay = 0
+        self.ar_current = None
+        self.snapshots = {}
+        self.commit_b_cycles = []
+        self.errors = []
+        self.commands_seen = 0
+        self.handshake_cycles = []
+        self.r_first = None
+        self.status = {"init_done": 1, "update_idle": 1, "epoch": 0}
+        self.quiet_events = False
+        self.w_delays = [0, 0, 0, 1, 2]
+        self.ar_rate = 0.8
+        self.image_error_rate = 0.02
+        self.idle_inputs()
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in "awaddr awprot awvalid wdata wstrb wvalid bready araddr arprot arvalid rready".split():
+            getattr(dut, "s_csr_" + name).value = 0
+        for name in (
+            "default_staged fail_action commit_rsp_valid commit_rsp_code bounds_done bounds_ok "
+            "region_bounds region_state region_pending spill_load_ok spill_state init_done "
+            "update_idle key_accepted events image_error epoch"
+        ).split():
+            getattr(dut, name).value = 0
+
+    def check(self, condition, message):
+        if not condition:
+            self.errors.append(f"cycle {self.cycle}: {message}")
+            if len(self.errors) > 20:
+                raise AssertionError("\n".join(self.errors))
+
+    # traffic
+    def queue_write(self, address, data, strobe=0xF):
+        record = {"address": address, "data": data, "strobe": strobe, "resp": None}
+        self.write_queue.append(record)
+        return record
+
+    def queue_read(self, address):
+        record = {"address": address, "data": None, "resp": None}
+        self.read_queue.append(record)
+        return record
+
+    def idle(self):
+        return (
+            not self.write_queue
+            and self.current_write is None
+            and not self.writes_open
+            and not self.read_queue
+            and self.ar_current is None
+            and not self.reads_open
+        )
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=2000):
+        for _ in range(limit):
+            if self.idle():
+                return
+            await self.step()
+        raise AssertionError("traffic did not drain")
+
+    async def reset(self, cycles=4, busy=True):
+        self.rst_n = 0
+        for _ in range(cycles):
+            await self.step(in_reset_busy=busy)
+        self.rst_n = 1
+
+    # one clock cycle, driven and checked at the falling edge
+    async def step(self, in_reset_busy=False):
+        dut = self.dut
+        rng = self.rng
+        model = self.model
+        stubs = self.stubs
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        cycle = self.cycle
+
+        if self.rst_n:
+            self.check_registered_outputs()
+
+        # a bounds write lands in the cycle the update unit reports it done
+        bounds_done, bounds_ok = 0, 0
+        if stubs.bounds_due is not None and stubs.bounds_due[0] == cycle:
+            bounds_done, bounds_ok = 1, stubs.bounds_due[1]
+            if bounds_ok:
+                stubs.region_bounds[stubs.bounds_due[2]] = stubs.bounds_due[3]
+            stubs.bounds_due = None
+
+        # stubs answer from the registered selections
+        select = int(dut.default_select.value)
+        dut.default_staged.value = stubs.default_staged[select]
+        dut.fail_action.value = stubs.fail_action
+        key = (int(dut.region_pipeline.value), int(dut.region_index.value), int(dut.region_mem.value))
+        dut.region_bounds.value = stubs.region_bounds_of(key)
+        dut.region_state.value = stubs.region_state_of(key)
+        dut.region_pending.value = stubs.region_pending_of(key)
+        spill_select = int(dut.spill_select.value)
+        dut.spill_state.value = stubs.spill_state_of(spill_select)
+        entry = int(dut.spill_load_entry.value)
+        owner = int(dut.spill_load_owner.value)
+        load_ok = int(entry < self.params.spill and owner < self.params.profiles and stubs.free[entry])
+        dut.spill_load_ok.value = load_ok
+
+        commit_valid, commit_code = 0, 0
+        if stubs.commit_due is not None and stubs.commit_due[0] == cycle:
+            commit_valid, commit_code = 1, stubs.commit_due[1]
+            stubs.commit_due = None
+        dut.commit_rsp_valid.value = commit_valid
+        dut.commit_rsp_code.value = commit_code
+        dut.bounds_done.value = bounds_done
+        dut.bounds_ok.value = bounds_ok
+
+        # status and event sources
+        if rng.random() < 0.02:
+            self.status["init_done"] ^= 1
+        if rng.random() < 0.05:
+            self.status["update_idle"] ^= 1
+        if rng.random() < 0.03:
+            self.status["epoch"] = rng.getrandbits(8)
+        for name, value in self.status.items():
+            getattr(dut, name).value = value
+        quiet = self.quiet_events
+        key_accepted = int(not quiet and rng.random() < self.event_rate)
+        events = 0 if quiet else sum(
+            1 << bit for bit in range(7) if rng.random() < self.event_rate / 2
+        )
+        image_error = int(not quiet and rng.random() < self.image_error_rate)
+        dut.key_accepted.value = key_accepted
+        dut.events.value = events
+        dut.image_error.value = image_error
+
+        # master: address and data together, or data a little late
+        if self.current_write is None and self.write_queue:
+            self.current_write = self.write_queue.popleft()
+            self.w_delay = rng.choice(self.w_delays)
+        write = self.current_write
+        awvalid = int(write is not None)
+        wvalid = int(write is not None and self.w_delay == 0)
+        if write is not None and self.w_delay:
+            self.w_delay -= 1
+        dut.s_csr_awvalid.value = awvalid
+        dut.s_csr_wvalid.value = wvalid
+        dut.s_csr_awaddr.value = write["address"] if write else 0
+        dut.s_csr_wdata.value = write["data"] if write else 0
+        dut.s_csr_wstrb.value = write["strobe"] if write else 0
+        dut.s_csr_awprot.value = rng.randrange(8)
+        bready = int(rng.random() < self.bready)
+        dut.s_csr_bready.value = bready
+
+        if self.ar_current is None and self.read_queue and rng.random() < self.ar_rate:
+            self.ar_current = self.read_queue.popleft()
+        arvalid = int(self.ar_current is not None)
+        dut.s_csr_arvalid.value = arvalid
+        dut.s_csr_araddr.value = self.ar_current["address"] if self.ar_current else 0
+        dut.s_csr_arprot.value = rng.randrange(8)
+        rready = int(rng.random() < self.rready)
+        dut.s_csr_rready.value = rready
+        if in_reset_busy:
+            dut.s_csr_awvalid.value = 1
+            dut.s_csr_wvalid.value = 1
+            dut.s_csr_arvalid.value = 1
+            dut.s_csr_bready.value = 1
+            dut.s_csr_rready.value = 1
+        dut.rst_n.value = self.rst_n
+
+        inputs = {
+            "rst_n": self.rst_n,
+            "commit_rsp_valid": commit_valid,
+            "commit_rsp_code": commit_code,
+            "bounds_done": bounds_done,
+            "bounds_ok": bounds_ok,
+            "spill_load_ok": load_ok,
+            "bready": bready,
+            "image_error": image_error,
+            "key_accepted": key_accepted,
+            "events": events,
+            **self.status,
+        }
+        snap = model.snapshot(stubs, inputs)
+        self.snapshots[cycle] = snap
+        self.snapshots.pop(cycle - 8, None)
+
+        await ReadOnly()
+        awready = int(dut.s_csr_awready.value)
+        wready = int(dut.s_csr_wready.value)
+        arready = int(dut.s_csr_arready.value)
+        bvalid = int(dut.s_csr_bvalid.value)
+        bresp = int(dut.s_csr_bresp.value)
+        rvalid = int(dut.s_csr_rvalid.value)
+
+        handshake = None
+        if not self.rst_n:
+            self.check(
+                not (awready or wready or arready or bvalid or rvalid),
+                "handshake signal high in reset",
+            )
+        else:
+            expect_ready = int(awvalid and wvalid and model.write_slot_free(bready))
+            self.check(awready == expect_ready, f"awready {awready}, expected {expect_ready}")
+            self.check(wready == awready, "wready differs from awready")
+            expect_b = model.b_offer(commit_valid, commit_code)
+            self.check(bvalid == int(expect_b[0]), f"bvalid {bvalid}, expected {int(expect_b[0])}")
+            if bvalid and expect_b[0]:
+                self.check(bresp == expect_b[1], f"bresp {bresp}, expected {expect_b[1]}")
+            if bvalid and commit_valid:
+                self.commit_b_cycles.append(cycle)
+                opened = self.writes_open[0]
+                self.check(cycle - opened["cycle"] <= 8, "commit response later than 8 cycles")
+            if awready and awvalid and wvalid:
+                handshake = (write["address"], write["data"], write["strobe"])
+                write["cycle"] = cycle
+                self.writes_open.append(write)
+                self.handshake_cycles.append(cycle)
+                self.current_write = None
+            if bvalid and bready:
+                self.check(self.writes_open, "B with no write outstanding")
+                if self.writes_open:
+                    done = self.writes_open.popleft()
+                    done["resp"] = bresp
+                    self.write_results.append(done)
+            if arvalid and arready:
+                self.ar_current["cycle"] = cycle
+                self.reads_open.append(self.ar_current)
+                self.ar_current = None
+            if rvalid:
+                self.check(self.reads_open, "R with no read outstanding")
+                if self.reads_open:
+                    read = self.reads_open[0]
+                    if "first" not in read:
+                        read["first"] = cycle
+                    if rready:
+                        self.reads_open.popleft()
+                        self.read_results.append(read)
+
+        if self.rst_n and not in_reset_busy:
+            self.stub_edge(commit_valid)
+        elif not self.rst_n:
+            stubs.reset()
+            self.writes_open.clear()
+            self.reads_open.clear()
+            self.current_write = None
+            self.ar_current = None
+        model.edge(cycle, inputs, handshake)
+        stubs.churn()
+
+    def check_registered_outputs(self):
+        dut = self.dut
+        cycle = self.cycle
+        model = self.model
+
+        # commands against the model's schedule
+        expected = model.commands.pop(cycle, None)
+        seen = []
+        for kind, (valid, names) in COMMAND_SIGNALS.items():
+            if int(getattr(dut, valid).value):
+                seen.append(m.Command(kind, tuple(int(getattr(dut, n).value) for n in names)))
+        if expected is None:
+            self.check(not seen, f"unexpected command {[str(c) for c in seen]}")
+        else:
+            self.check(
+                len(seen) == 1 and seen[0] == expected,
+                f"command {[str(c) for c in seen]}, expected {expected}",
+            )
+        self.commands_seen += len(seen)
+        self.observed_commands = seen
+
+        # interrupt follows the visible registers
+        self.check(int(dut.irq.value) == model.irq(), f"irq {int(dut.irq.value)}, expected {model.irq()}")
+
+        # read data against the state sampled one cycle before the data appeared
+        if int(dut.s_csr_rvalid.value) and self.reads_open:
+            read = self.reads_open[0]
+            if "first" not in read:
+                self.check(cycle - read["cycle"] >= 2, "read data earlier than two cycles")
+                snap = self.snapshots.get(cycle - 1)
+                data, resp = model.read(read["address"], snap)
+                got = (int(dut.s_csr_rdata.value), int(dut.s_csr_rresp.value))
+                self.check(
+                    got == (data, resp),
+                    f"read {read['address']:#06x}: got {got[0]:#x}/{got[1]}, expected {data:#x}/{resp}",
+                )
+                read["data"], read["resp"] = got
+
+    def stub_edge(self, commit_valid):
+        """The stubs act on the commands seen in this cycle."""
+        stubs = self.stubs
+        rng = self.rng
+        cycle = self.cycle
+        for command in getattr(self, "observed_commands", []):
+            if command.kind == "default":
+                profile, action = command.fields
+                stubs.default_staged[profile] = action
+            elif command.kind == "fail":
+                stubs.fail_action = command.fields[0]
+            elif command.kind == "commit":
+                low, high = self.commit_delay
+                code = 0 if rng.random() < 0.6 else rng.randrange(1, 6)
+                stubs.commit_due = (cycle + rng.randint(low, high), code)
+            elif command.kind == "bounds":
+                pipeline, region, mem, bounds = command.fields
+                ok = int(rng.random() < 0.7)
+                stubs.bounds_due = (cycle + 1 + rng.randrange(5), ok, (pipeline, region, mem), bounds)
+        self.observed_commands = []
+
+    def finish(self):
+        assert not self.errors, "\n".join(self.errors)
+
+
+def all_offsets(params):
+    offsets = sorted(m.SINGLE)
+    offsets += [m.SPILL_STAGE + 4 * i for i in range(m.STAGE_WORDS)]
+    offsets += [m.DEFAULT_ACTION + 4 * p for p in range(64)]
+    offsets += [m.COUNTERS + 4 * i for i in range(16)]
+    return offsets
+
+
+def random_write(bench):
+    rng = bench.rng
+    p = bench.params
+    choice = rng.random()
+    if choice < 0.05:
+        address = rng.randrange(0, 0x10000, 4)
+    elif choice < 0.1:
+        address = rng.choice(all_offsets(p)) + rng.randrange(4)
+    else:
+        address = rng.choice(
+            [
+                m.INT_STATUS, m.INT_ENABLE, m.FAIL_ACTION, m.COMMIT, m.DESC_DATA0, m.DESC_DATA1,
+                m.DESC_WRITE, m.REGION_SELECT, m.REGION_BOUNDS, m.SPILL_LOAD, m.SPILL_DISARM,
+                m.SPILL_SELECT, m.ID, m.COUNTERS, m.REGION_STATE,
+                m.SPILL_STAGE + 4 * rng.randrange(16), m.DEFAULT_ACTION + 4 * rng.randrange(64),
+            ]
+        )
+    if address == m.DESC_WRITE or address == m.COMMIT:
+        data = rng.randrange(64) if rng.random() < 0.5 else rng.randrange(p.profiles)
+        data |= rng.randrange(4) << 8 if address == m.DESC_WRITE else rng.randrange(16) << 8
+        data |= rng.randrange(2) << 16
+    elif address == m.REGION_SELECT:
+        data = rng.randrange(p.regions + 2) | rng.randrange(4) << 8 | rng.randrange(11) << 12
+    elif address in (m.SPILL_LOAD, m.SPILL_DISARM):
+        data = rng.randrange(64) | rng.randrange(p.profiles + 2) << 8
+    else:
+        data = rng.getrandbits(32)
+    strobe = 0xF if rng.random() < 0.93 else rng.randrange(15)
+    bench.queue_write(address, data, strobe)
+
+
+def random_read(bench):
+    rng = bench.rng
+    if rng.random() < 0.1:
+        address = rng.randrange(0, 0x10000)
+    else:
+        address = rng.choice(all_offsets(bench.params))
+    bench.queue_read(address)
+
+
+async def start(dut, seed, **options):
+    bench = CsrBench(dut, seed, **options)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def reset_values(dut):
+    bench = await start(dut, 1, event_rate=0.0)
+    bench.quiet_events = True
+    for address in all_offsets(bench.params) + [0x3FC, 0x0404, 0xFFFC, 0x0300]:
+        bench.queue_read(address)
+    await bench.drain()
+    bench.finish()
+    assert len(bench.read_results) == len(all_offsets(bench.params)) + 4
+    by_address = {r["address"]: r for r in bench.read_results}
+    assert by_address[m.ID]["data"] == m.ID_VALUE
+    assert by_address[m.FAIL_ACTION]["data"] == m.ACTION_RESET
+    assert by_address[m.INT_ENABLE]["data"] == 0
+    assert by_address[m.COUNTERS + 4 * 7]["resp"] == m.DECERR
+    assert by_address[m.COUNTERS + 4 * 10]["resp"] == m.DECERR
+    assert by_address[m.COMMIT]["resp"] == m.SLVERR
+    assert by_address[0x0300]["resp"] == m.DECERR
+
+
+@cocotb.test()
+async def write_refusals(dut):
+    bench = await start(dut, 2)
+    p = bench.params
+    writes = [
+        bench.queue_write(m.ID, 1),
+        bench.queue_write(m.COUNTERS, 1),
+        bench.queue_write(m.COUNTERS + 4 * 7, 1),
+        bench.queue_write(0x0300, 1),
+        bench.queue_write(m.SPILL_SELECT, 5, strobe=0x7),
+        bench.queue_write(m.DESC_WRITE, p.profiles),
+        bench.queue_write(m.SPILL_DISARM, 63 if p.spill < 64 else 0),
+        bench.queue_write(m.DEFAULT_ACTION + 4 * 63, 1),
+        bench.queue_write(m.REGION_SELECT, 10 << 12),
+        bench.queue_write(m.REGION_BOUNDS, 0x00100000),
+    ]
+    for _ in writes:
+        await bench.drain()
+        bench.queue_read(m.SPILL_SELECT)
+    await bench.drain()
+    bench.finish()
+    responses = [w["resp"] for w in writes]
+    assert responses[:5] == [m.SLVERR, m.SLVERR, m.DECERR, m.DECERR, m.SLVERR], responses
+    assert responses[9] == m.SLVERR, responses
+    assert all(r["data"] == 0 for r in bench.read_results)
+
+
+@cocotb.test()
+async def commit_timing(dut):
+    bench = await start(dut, 3, bready=1.0)
+    for delay in range(1, 7):
+        bench.commit_delay = (delay, delay)
+        for _ in range(4):
+            bench.queue_write(m.COMMIT, bench.rng.getrandbits(17))
+            bench.queue_write(m.DESC_WRITE, 0)
+            bench.queue_write(m.FAIL_ACTION, bench.rng.getrandbits(29))
+            bench.queue_read(m.COMMIT_STATUS)
+        await bench.drain()
+    bench.bready = 0.3
+    bench.commit_delay = (1, 6)
+    for _ in range(40):
+        bench.queue_write(m.COMMIT, bench.rng.getrandbits(17))
+        bench.queue_write(m.DEFAULT_ACTION, bench.rng.getrandbits(29))
+    bench.queue_read(m.COMMIT_STATUS)
+    bench.queue_read(m.COUNTERS + 4 * m.COUNT_COMMIT_REFUSALS)
+    await bench.drain()
+    await bench.run(4)
+    bench.finish()
+    assert len(bench.commit_b_cycles) == 64
+    # the write after a commit is taken no earlier than the cycle after its response
+    for b_cycle in bench.commit_b_cycles:
+        assert b_cycle not in bench.handshake_cycles
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    bench = await start(dut, 4, bready=1.0, rready=1.0)
+    bench.w_delays = [0]
+    bench.ar_rate = 1.0
+    for word in range(m.STAGE_WORDS):
+        bench.queue_write(m.SPILL_STAGE + 4 * word, bench.rng.getrandbits(32))
+    for _ in range(3):
+        await bench.step()
+    await bench.drain()
+    first = bench.handshake_cycles[0]
+    assert bench.handshake_cycles == list(range(first, first + m.STAGE_WORDS)), bench.handshake_cycles
+    reads = [bench.queue_read(m.SPILL_STAGE + 4 * word) for word in range(m.STAGE_WORDS)]
+    await bench.drain()
+    bench.finish()
+    data = [r["data"] for r in reads]
+    assert data == [w["data"] for w in bench.write_results], data
+
+
+@cocotb.test()
+async def spill_load_path(dut):
+    bench = await start(dut, 5)
+    p = bench.params
+    for _ in range(30):
+        for word in range(m.STAGE_WORDS):
+            bench.queue_write(m.SPILL_STAGE + 4 * word, bench.rng.getrandbits(32))
+        entry = bench.rng.randrange(64)
+        bench.queue_write(m.SPILL_LOAD, entry | bench.rng.randrange(p.profiles + 1) << 8)
+        bench.queue_write(m.SPILL_SELECT, entry)
+        bench.queue_read(m.SPILL_STATE)
+        bench.queue_write(m.SPILL_DISARM, entry)
+    await bench.drain()
+    bench.finish()
+    loads = [w for w in bench.write_results if w["address"] == m.SPILL_LOAD]
+    assert len(loads) == 30
+    assert {w["resp"] for w in loads} <= {m.OKAY, m.SLVERR}
+
+
+@cocotb.test()
+async def region_bounds(dut):
+    bench = await start(dut, 6)
+    p = bench.params
+    for _ in range(60):
+        selection = bench.rng.randrange(p.regions + 1) | bench.rng.randrange(4) << 8
+        selection |= bench.rng.randrange(11) << 12
+        bench.queue_write(m.REGION_SELECT, selection)
+        bench.queue_write(m.REGION_BOUNDS, bench.rng.getrandbits(32))
+        bench.queue_read(m.REGION_BOUNDS)
+        bench.queue_read(m.REGION_STATE)
+    await bench.drain()
+    bench.finish()
+    bounds = [w for w in bench.write_results if w["address"] == m.REGION_BOUNDS]
+    assert {w["resp"] for w in bounds} == {m.OKAY, m.SLVERR}
+
+
+@cocotb.test()
+async def interrupts_and_counters(dut):
+    bench = await start(dut, 7, event_rate=0.5)
+    bench.queue_write(m.INT_ENABLE, 0xFFFFFFFF)
+    for _ in range(60):
+        bench.image_error_rate = bench.rng.choice([0.0, 0.02, 0.5])
+        await bench.run(bench.rng.randrange(20))
+        bench.queue_write(m.INT_STATUS, bench.rng.getrandbits(2))
+        bench.queue_read(m.INT_STATUS)
+        bench.queue_read(m.COUNTERS + 4 * bench.rng.choice(m.MAPPED_COUNTERS))
+        if bench.rng.random() < 0.2:
+            bench.queue_write(m.INT_ENABLE, bench.rng.getrandbits(32))
+        if bench.rng.random() < 0.3:
+            bench.queue_write(m.COMMIT, bench.rng.getrandbits(17))
+    await bench.drain()
+    bench.quiet_events = True
+    await bench.run(4)
+    for index in m.MAPPED_COUNTERS:
+        bench.queue_read(m.COUNTERS + 4 * index)
+    await bench.drain()
+    bench.finish()
+    counts = [r["data"] for r in bench.read_results[-len(m.MAPPED_COUNTERS):]]
+    assert counts[0] > 100 and counts[-1] > 0, counts
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    bench = await start(dut, 8)
+    for block in range(30):
+        bench.bready = bench.rng.choice([0.2, 0.7, 1.0])
+        bench.rready = bench.rng.choice([0.2, 0.7, 1.0])
+        for _ in range(40):
+            if bench.rng.random() < 0.6:
+                random_write(bench)
+            else:
+                random_read(bench)
+        await bench.drain()
+    bench.finish()
+    assert len(bench.write_results) > 600
+    assert bench.commands_seen > 100
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    bench = await start(dut, 9)
+    firsts = []
+    for round_index in range(6):
+        for _ in range(60):
+            if bench.rng.random() < 0.6:
+                random_write(bench)
+            else:
+                random_read(bench)
+        await bench.run(bench.rng.randrange(5, 60))
+        bench.write_queue.clear()
+        bench.read_queue.clear()
+        await bench.reset(cycles=bench.rng.randrange(1, 4))
+        # an access in the first cycle after reset
+        bench.w_delays = [0]
+        bench.ar_rate = 1.0
+        bench.queue_write(m.SPILL_SELECT, 7)
+        firsts.append(bench.queue_read(m.ID))
+        await bench.step()
+        assert bench.handshake_cycles[-1] == bench.cycle, "write not taken right after reset"
+        assert bench.reads_open and bench.reads_open[-1]["cycle"] == bench.cycle
+        bench.w_delays = [0, 0, 0, 1, 2]
+        bench.ar_rate = 0.8
+        await bench.drain()
+    bench.finish()
+    assert len(firsts) == 6 and all(r["data"] == m.ID_VALUE for r in firsts)
+
+
+@cocotb.test()
+async def refusal_count_saturates(dut):
+    bench = await start(dut, 10, bready=1.0)
+    # preset the count near its limit in the design and the model alike
+    await bench.step()
+    await Timer(1, unit="ns")
+    dut.u_csr.commit_refusals_r.value = 0xFFFD
+    bench.model.registers["commit_refusals"] = 0xFFFD
+    commits = [bench.queue_write(m.COMMIT, bench.rng.getrandbits(17)) for _ in range(12)]
+    await bench.drain()
+    bench.queue_read(m.COMMIT_STATUS)
+    await bench.drain()
+    bench.finish()
+    refused = sum(w["resp"] == m.SLVERR for w in commits)
+    assert refused >= 3, refused
+    assert bench.read_results[-1]["data"] >> 16 == 0xFFFF

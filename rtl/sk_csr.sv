@@ -1,0 +1,695 @@
+module sk_csr
+  import sk_pkg::*;
+#(
+    parameter int PROFILES = 16,
+    parameter int TREES = 4,
+    parameter int LEAF_SIZE = 8,
+    parameter int RULES = 32768,
+    parameter int SPILL = 64,
+    parameter int REGIONS = 2 * PROFILES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic [CSR_ADDR_W-1:0] i_csr_awaddr,
+    input  logic [           2:0] i_csr_awprot,
+    input  logic                  i_csr_awvalid,
+    output logic                  o_csr_awready,
+    input  logic [          31:0] i_csr_wdata,
+    input  logic [           3:0] i_csr_wstrb,
+    input  logic                  i_csr_wvalid,
+    output logic                  o_csr_wready,
+    output logic [           1:0] o_csr_bresp,
+    output logic                  o_csr_bvalid,
+    input  logic                  i_csr_bready,
+    input  logic [CSR_ADDR_W-1:0] i_csr_araddr,
+    input  logic [           2:0] i_csr_arprot,
+    input  logic                  i_csr_arvalid,
+    output logic                  o_csr_arready,
+    output logic [          31:0] o_csr_rdata,
+    output logic [           1:0] o_csr_rresp,
+    output logic                  o_csr_rvalid,
+    input  logic                  i_csr_rready,
+
+    output desc_write_t                        o_desc_write,
+    output default_write_t                     o_default_write,
+    output logic           [    PROFILE_W-1:0] o_default_select,
+    input  action_t                            i_default_staged,
+    output fail_write_t                        o_fail_write,
+    input  action_t                            i_fail_action,
+    output commit_req_t                        o_commit_req,
+    input  commit_rsp_t                        i_commit_rsp,
+    output bounds_write_t                      o_bounds_write,
+    input  logic                               i_bounds_done,
+    input  logic                               i_bounds_ok,
+    output logic           [       TREE_W-1:0] o_region_pipeline,
+    output logic           [     REGION_W-1:0] o_region_index,
+    output mem_e                               o_region_mem,
+    input  bounds_t                            i_region_bounds,
+    input  region_state_e                      i_region_state,
+    input  logic           [             15:0] i_region_pending,
+    output spill_load_t                        o_spill_load,
+    input  logic                               i_spill_load_ok,
+    output spill_disarm_t                      o_spill_disarm,
+    output logic           [SPILL_INDEX_W-1:0] o_spill_select,
+    input  logic           [             31:0] i_spill_state,
+    input  logic                               i_init_done,
+    input  logic                               i_update_idle,
+    input  logic                               i_key_accepted,
+    input  result_events_t                     i_events,
+    input  logic                               i_image_error,
+    input  logic           [      EPOCH_W-1:0] i_epoch,
+    output logic                               o_irq
+);
+
+  localparam int DATA_W = 32;
+  localparam int STROBE_W = DATA_W / 8;
+  localparam int WORD_LSB = 2;
+  localparam int WORD_W = CSR_ADDR_W - WORD_LSB;
+  localparam int STAGE_INDEX_W = $clog2(SPILL_STAGE_WORDS);
+  localparam int COUNTER_INDEX_W = 4;
+  localparam int DESC_HIGH_W = DESC_W - DATA_W;
+  localparam int HALF_W = 16;
+  localparam int RESP_W = 2;
+  localparam int MEM_W = $bits(mem_e);
+
+  // field positions in the command and status words
+  localparam int TREE_LSB = 8;
+  localparam int OWNER_LSB = 8;
+  localparam int MEM_LSB = 12;
+  localparam int SPILL_FLAG = 16;
+  localparam int UPPER_LSB = 16;
+  localparam logic [INT_BITS-1:0] INT_IMPLEMENTED =
+      INT_BITS'((1 << INT_COMMIT_REFUSED) | (1 << INT_IMAGE_ERROR));
+
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_CONFIG0,
+    REG_CONFIG1,
+    REG_STATUS,
+    REG_INT_STATUS,
+    REG_INT_ENABLE,
+    REG_FAIL_ACTION,
+    REG_COMMIT,
+    REG_COMMIT_STATUS,
+    REG_DESC_DATA0,
+    REG_DESC_DATA1,
+    REG_DESC_WRITE,
+    REG_REGION_SELECT,
+    REG_REGION_BOUNDS,
+    REG_REGION_STATE,
+    REG_SPILL_STAGE,
+    REG_SPILL_LOAD,
+    REG_SPILL_DISARM,
+    REG_SPILL_SELECT,
+    REG_SPILL_STATE,
+    REG_DEFAULT_ACTION,
+    REG_COUNTER
+  } reg_e;
+
+  // register map, decoded on the word address
+  function automatic logic word_is(logic [WORD_W-1:0] word, logic [CSR_ADDR_W-1:0] offset);
+    return word == WORD_W'(offset >> WORD_LSB);
+  endfunction
+
+  function automatic logic counter_mapped(logic [COUNTER_INDEX_W-1:0] index);
+    return 32'(index) < COUNTERS && index != COUNT_CORRECTED && index != COUNT_LOST_REPORTS;
+  endfunction
+
+  function automatic reg_e decode(logic [WORD_W-1:0] word);
+    reg_e register;
+    register = REG_NONE;
+    if (word_is(word, CSR_ID)) register = REG_ID;
+    if (word_is(word, CSR_CONFIG0)) register = REG_CONFIG0;
+    if (word_is(word, CSR_CONFIG1)) register = REG_CONFIG1;
+    if (word_is(word, CSR_STATUS)) register = REG_STATUS;
+    if (word_is(word, CSR_INT_STATUS)) register = REG_INT_STATUS;
+    if (word_is(word, CSR_INT_ENABLE)) register = REG_INT_ENABLE;
+    if (word_is(word, CSR_FAIL_ACTION)) register = REG_FAIL_ACTION;
+    if (word_is(word, CSR_COMMIT)) register = REG_COMMIT;
+    if (word_is(word, CSR_COMMIT_STATUS)) register = REG_COMMIT_STATUS;
+    if (word_is(word, CSR_DESC_DATA0)) register = REG_DESC_DATA0;
+    if (word_is(word, CSR_DESC_DATA1)) register = REG_DESC_DATA1;
+    if (word_is(word, CSR_DESC_WRITE)) register = REG_DESC_WRITE;
+    if (word_is(word, CSR_REGION_SELECT)) register = REG_REGION_SELECT;
+    if (word_is(word, CSR_REGION_BOUNDS)) register = REG_REGION_BOUNDS;
+    if (word_is(word, CSR_REGION_STATE)) register = REG_REGION_STATE;
+    if ((word >> STAGE_INDEX_W) == (WORD_W'(CSR_SPILL_STAGE >> WORD_LSB) >> STAGE_INDEX_W)) begin
+      register = REG_SPILL_STAGE;
+    end
+    if (word_is(word, CSR_SPILL_LOAD)) register = REG_SPILL_LOAD;
+    if (word_is(word, CSR_SPILL_DISARM)) register = REG_SPILL_DISARM;
+    if (word_is(word, CSR_SPILL_SELECT)) register = REG_SPILL_SELECT;
+    if (word_is(word, CSR_SPILL_STATE)) register = REG_SPILL_STATE;
+    if ((word >> PROFILE_W) == (WORD_W'(CSR_DEFAULT_ACTION >> WORD_LSB) >> PROFILE_W)) begin
+      register = REG_DEFAULT_ACTION;
+    end
+    if ((word >> COUNTER_INDEX_W) == (WORD_W'(CSR_COUNTERS >> WORD_LSB) >> COUNTER_INDEX_W) &&
+        counter_mapped(
+            word[COUNTER_INDEX_W-1:0]
+        )) begin
+      register = REG_COUNTER;
+    end
+    return register;
+  endfunction
+
+  function automatic logic read_only(reg_e register);
+    return register inside {REG_ID, REG_CONFIG0, REG_CONFIG1, REG_STATUS, REG_COMMIT_STATUS,
+                            REG_REGION_STATE, REG_SPILL_STATE, REG_COUNTER};
+  endfunction
+
+  function automatic logic write_only(reg_e register);
+    return register inside {REG_COMMIT, REG_DESC_WRITE, REG_SPILL_LOAD, REG_SPILL_DISARM};
+  endfunction
+
+  function automatic logic profile_in_range(logic [PROFILE_W-1:0] profile);
+    return 32'(profile) < PROFILES;
+  endfunction
+
+  // write channel state
+  logic bvalid_r;
+  logic [RESP_W-1:0] bresp_r;
+  logic commit_wait_r;
+  logic bounds_wait_r;
+  logic load_wait_r;
+
+  // staged and selected values
+  logic [INT_BITS-1:0] int_status_r;
+  logic [INT_BITS-1:0] int_enable_r;
+  logic irq_r;
+  logic [DATA_W-1:0] desc_low_r;
+  logic [DESC_HIGH_W-1:0] desc_high_r;
+  logic [REGION_W-1:0] region_index_r;
+  logic [TREE_W-1:0] region_pipeline_r;
+  logic [MEM_W-1:0] region_mem_r;
+  logic [DATA_W-1:0] spill_stage_r[SPILL_STAGE_WORDS];
+  logic [SPILL_INDEX_W-1:0] spill_select_r;
+  commit_code_e commit_code_r;
+  logic [HALF_W-1:0] commit_refusals_r;
+
+  // commands, valid in the cycle after the handshake
+  logic desc_write_r;
+  logic [PROFILE_W-1:0] desc_profile_r;
+  logic [TREE_W-1:0] desc_tree_r;
+  default_write_t default_write_r;
+  fail_write_t fail_write_r;
+  commit_req_t commit_req_r;
+  logic bounds_write_r;
+  bounds_t bounds_value_r;
+  logic spill_load_r;
+  logic [SPILL_INDEX_W-1:0] load_entry_r;
+  logic [PROFILE_W-1:0] load_owner_r;
+  spill_disarm_t spill_disarm_r;
+
+  // read channel state
+  logic ar_valid_r;
+  logic [CSR_ADDR_W-1:0] ar_addr_r;
+  logic rvalid_r;
+  logic [DATA_W-1:0] rdata_r;
+  logic [RESP_W-1:0] rresp_r;
+
+  logic write_slot_free;
+  logic write_fire;
+  reg_e write_reg;
+  logic write_full;
+  logic commit_done;
+  logic commit_refused;
+  logic [RESP_W-1:0] commit_resp;
+  logic region_selected;
+
+  // write handshake, AW and W together
+  assign write_slot_free = !commit_wait_r && !bounds_wait_r && !load_wait_r &&
+      (!bvalid_r || i_csr_bready);
+  assign o_csr_awready = i_rst_n && i_csr_awvalid && i_csr_wvalid && write_slot_free;
+  assign o_csr_wready = o_csr_awready;
+  assign write_fire = o_csr_awready;
+
+  assign write_reg = decode(i_csr_awaddr[CSR_ADDR_W-1:WORD_LSB]);
+  assign write_full = i_csr_wstrb == {STROBE_W{1'b1}};
+  assign region_selected = 32'(region_index_r) < REGIONS && 32'(region_pipeline_r) < TREES &&
+      region_mem_r <= MEM_ACTION;
+
+  // commit response, offered in the cycle it arrives
+  assign commit_done = commit_wait_r && i_commit_rsp.valid;
+  assign commit_refused = commit_done && i_commit_rsp.code != COMMIT_OK;
+  assign commit_resp = commit_refused ? RESP_SLVERR : RESP_OKAY;
+
+  assign o_csr_bvalid = i_rst_n && (bvalid_r || commit_done);
+  assign o_csr_bresp = commit_done ? commit_resp : bresp_r;
+
+  // write decode
+  logic write_accept;
+  logic [RESP_W-1:0] write_resp;
+  logic write_immediate;
+
+  always_comb begin
+    write_accept = 1'b0;
+    write_resp = RESP_OKAY;
+    write_immediate = 1'b1;
+    if (write_reg == REG_NONE) begin
+      write_resp = RESP_DECERR;
+    end else if (read_only(write_reg) || !write_full) begin
+      write_resp = RESP_SLVERR;
+    end else begin
+      unique case (write_reg)
+        REG_COMMIT: begin
+          write_accept = 1'b1;
+          write_immediate = 1'b0;
+        end
+        REG_REGION_BOUNDS: begin
+          write_accept = region_selected;
+          write_immediate = !region_selected;
+          write_resp = region_selected ? RESP_OKAY : RESP_SLVERR;
+        end
+        REG_SPILL_LOAD: begin
+          write_accept = 1'b1;
+          write_immediate = 1'b0;
+        end
+        REG_DESC_WRITE: begin
+          write_accept = profile_in_range(i_csr_wdata[PROFILE_W-1:0]) &&
+              32'(i_csr_wdata[TREE_LSB+:TREE_W]) < TREES;
+          write_resp = write_accept ? RESP_OKAY : RESP_SLVERR;
+        end
+        REG_SPILL_DISARM: begin
+          write_accept = 32'(i_csr_wdata[SPILL_INDEX_W-1:0]) < SPILL;
+          write_resp   = write_accept ? RESP_OKAY : RESP_SLVERR;
+        end
+        REG_DEFAULT_ACTION: begin
+          write_accept = profile_in_range(i_csr_awaddr[WORD_LSB+:PROFILE_W]);
+          write_resp   = write_accept ? RESP_OKAY : RESP_SLVERR;
+        end
+        default: write_accept = 1'b1;
+      endcase
+    end
+  end
+
+  // response state
+  logic bvalid_nxt;
+  logic [RESP_W-1:0] bresp_nxt;
+  logic commit_wait_nxt;
+  logic bounds_wait_nxt;
+  logic load_wait_nxt;
+
+  always_comb begin
+    bvalid_nxt = bvalid_r && !i_csr_bready;
+    bresp_nxt = bresp_r;
+    commit_wait_nxt = commit_wait_r && !i_commit_rsp.valid;
+    bounds_wait_nxt = bounds_wait_r && !i_bounds_done;
+    load_wait_nxt = 1'b0;
+
+    if (commit_done && !i_csr_bready) begin
+      bvalid_nxt = 1'b1;
+      bresp_nxt  = commit_resp;
+    end
+
+    if (bounds_wait_r && i_bounds_done) begin
+      bvalid_nxt = 1'b1;
+      bresp_nxt  = i_bounds_ok ? RESP_OKAY : RESP_SLVERR;
+    end
+
+    if (load_wait_r) begin
+      bvalid_nxt = 1'b1;
+      bresp_nxt  = i_spill_load_ok ? RESP_OKAY : RESP_SLVERR;
+    end
+
+    if (write_fire) begin
+      if (write_immediate) begin
+        bvalid_nxt = 1'b1;
+        bresp_nxt  = write_resp;
+      end
+      commit_wait_nxt = write_accept && write_reg == REG_COMMIT;
+      bounds_wait_nxt = write_accept && write_reg == REG_REGION_BOUNDS;
+      load_wait_nxt   = write_accept && write_reg == REG_SPILL_LOAD;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+      bresp_r <= RESP_OKAY;
+      commit_wait_r <= 1'b0;
+      bounds_wait_r <= 1'b0;
+      load_wait_r <= 1'b0;
+    end else begin
+      bvalid_r <= bvalid_nxt;
+      bresp_r <= bresp_nxt;
+      commit_wait_r <= commit_wait_nxt;
+      bounds_wait_r <= bounds_wait_nxt;
+      load_wait_r <= load_wait_nxt;
+    end
+  end
+
+  // register writes
+  logic write_done;
+  assign write_done = write_fire && write_accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_enable_r <= '0;
+      desc_low_r <= '0;
+      desc_high_r <= '0;
+      region_index_r <= '0;
+      region_pipeline_r <= '0;
+      region_mem_r <= '0;
+      spill_select_r <= '0;
+      for (int word = 0; word < SPILL_STAGE_WORDS; word++) spill_stage_r[word] <= '0;
+    end else if (write_done) begin
+      unique case (write_reg)
+        REG_INT_ENABLE: int_enable_r <= i_csr_wdata[INT_BITS-1:0] & INT_IMPLEMENTED;
+        REG_DESC_DATA0: desc_low_r <= i_csr_wdata;
+        REG_DESC_DATA1: desc_high_r <= i_csr_wdata[DESC_HIGH_W-1:0];
+        REG_REGION_SELECT: begin
+          region_index_r <= i_csr_wdata[REGION_W-1:0];
+          region_pipeline_r <= i_csr_wdata[TREE_LSB+:TREE_W];
+          region_mem_r <= i_csr_wdata[MEM_LSB+:MEM_W];
+        end
+        REG_SPILL_STAGE: spill_stage_r[i_csr_awaddr[WORD_LSB+:STAGE_INDEX_W]] <= i_csr_wdata;
+        REG_SPILL_SELECT: spill_select_r <= i_csr_wdata[SPILL_INDEX_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // commands
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_write_r <= 1'b0;
+      default_write_r.valid <= 1'b0;
+      fail_write_r.valid <= 1'b0;
+      commit_req_r.valid <= 1'b0;
+      bounds_write_r <= 1'b0;
+      spill_load_r <= 1'b0;
+      spill_disarm_r.valid <= 1'b0;
+    end else begin
+      desc_write_r <= write_done && write_reg == REG_DESC_WRITE;
+      default_write_r.valid <= write_done && write_reg == REG_DEFAULT_ACTION;
+      fail_write_r.valid <= write_done && write_reg == REG_FAIL_ACTION;
+      commit_req_r.valid <= write_done && write_reg == REG_COMMIT;
+      bounds_write_r <= write_done && write_reg == REG_REGION_BOUNDS;
+      spill_load_r <= write_done && write_reg == REG_SPILL_LOAD;
+      spill_disarm_r.valid <= write_done && write_reg == REG_SPILL_DISARM;
+    end
+  end
+
+  // command fields are reset as well, so the unit outputs are known from reset on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_profile_r <= '0;
+      desc_tree_r <= '0;
+      default_write_r.profile <= '0;
+      default_write_r.action <= ACTION_RESET;
+      fail_write_r.action <= ACTION_RESET;
+      commit_req_r.profile <= '0;
+      commit_req_r.tree_mask <= '0;
+      commit_req_r.spill <= 1'b0;
+      bounds_value_r <= BOUNDS_EMPTY;
+      load_entry_r <= '0;
+      load_owner_r <= '0;
+      spill_disarm_r.entry <= '0;
+    end else if (write_done) begin
+      desc_profile_r <= i_csr_wdata[PROFILE_W-1:0];
+      desc_tree_r <= i_csr_wdata[TREE_LSB+:TREE_W];
+      default_write_r.profile <= i_csr_awaddr[WORD_LSB+:PROFILE_W];
+      default_write_r.action <= i_csr_wdata[ACTION_DATA_W-1:0];
+      fail_write_r.action <= i_csr_wdata[ACTION_DATA_W-1:0];
+      commit_req_r.profile <= i_csr_wdata[PROFILE_W-1:0];
+      commit_req_r.tree_mask <= i_csr_wdata[TREE_LSB+:MAX_TREES];
+      commit_req_r.spill <= i_csr_wdata[SPILL_FLAG];
+      bounds_value_r <= i_csr_wdata;
+      load_entry_r <= i_csr_wdata[SPILL_INDEX_W-1:0];
+      load_owner_r <= i_csr_wdata[OWNER_LSB+:PROFILE_W];
+      spill_disarm_r.entry <= i_csr_wdata[SPILL_INDEX_W-1:0];
+    end
+  end
+
+  // staged values are stable until the command's response, so they feed the commands directly
+  always_comb begin
+    o_desc_write.valid = desc_write_r;
+    o_desc_write.profile = desc_profile_r;
+    o_desc_write.tree = desc_tree_r;
+    o_desc_write.descriptor = {desc_high_r, desc_low_r};
+
+    o_bounds_write.valid = bounds_write_r;
+    o_bounds_write.pipeline = region_pipeline_r;
+    o_bounds_write.region = region_index_r;
+    o_bounds_write.mem = mem_e'(region_mem_r);
+    o_bounds_write.bounds = bounds_value_r;
+
+    o_spill_load.valid = spill_load_r;
+    o_spill_load.entry = load_entry_r;
+    o_spill_load.owner = load_owner_r;
+    for (int word = 0; word < SPILL_STAGE_WORDS; word++) begin
+      o_spill_load.data[word*DATA_W+:DATA_W] = spill_stage_r[word];
+    end
+  end
+
+  assign o_default_write = default_write_r;
+  assign o_fail_write = fail_write_r;
+  assign o_commit_req = commit_req_r;
+  assign o_spill_disarm = spill_disarm_r;
+  assign o_region_pipeline = region_pipeline_r;
+  assign o_region_index = region_index_r;
+  assign o_region_mem = mem_e'(region_mem_r);
+  assign o_spill_select = spill_select_r;
+
+  // commit status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_code_r <= COMMIT_OK;
+      commit_refusals_r <= '0;
+    end else if (commit_done) begin
+      commit_code_r <= i_commit_rsp.code;
+      if (commit_refused && commit_refusals_r != '1) commit_refusals_r <= commit_refusals_r + 1'b1;
+    end
+  end
+
+  // interrupts, a new event wins over a clear in the same cycle
+  logic [INT_BITS-1:0] int_set;
+  logic [INT_BITS-1:0] int_clear;
+  logic [INT_BITS-1:0] int_status_nxt;
+  logic [INT_BITS-1:0] int_enable_nxt;
+
+  always_comb begin
+    int_set = '0;
+    int_set[INT_COMMIT_REFUSED] = commit_refused;
+    int_set[INT_IMAGE_ERROR] = i_image_error;
+    int_clear = (write_done && write_reg == REG_INT_STATUS) ? i_csr_wdata[INT_BITS-1:0] : '0;
+    int_status_nxt = ((int_status_r & ~int_clear) | int_set) & INT_IMPLEMENTED;
+    int_enable_nxt = (write_done && write_reg == REG_INT_ENABLE) ?
+        i_csr_wdata[INT_BITS-1:0] & INT_IMPLEMENTED : int_enable_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_status_r <= '0;
+      irq_r <= 1'b0;
+    end else begin
+      int_status_r <= int_status_nxt;
+      irq_r <= |(int_status_nxt & int_enable_nxt);
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // event counters
+  logic [DATA_W-1:0] counter_value;
+
+  sk_csr_counters u_counters (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_key_accepted(i_key_accepted),
+      .i_events(i_events),
+      .i_image_error(i_image_error),
+      .i_commit_refused(commit_refused),
+      .i_select(ar_addr_r[WORD_LSB+:COUNTER_INDEX_W]),
+      .o_value(counter_value)
+  );
+
+  // protection bits and the epoch are not shown, and byte offsets are dropped
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    i_csr_awprot, i_csr_arprot, i_csr_awaddr[WORD_LSB-1:0], ar_addr_r[WORD_LSB-1:0], i_epoch
+  };
+
+  // read channel: address stage, then data stage
+  logic read_advance;
+  logic read_fire;
+
+  assign read_advance = !rvalid_r || i_csr_rready;
+  assign o_csr_arready = i_rst_n && (!ar_valid_r || read_advance);
+  assign read_fire = o_csr_arready && i_csr_arvalid;
+
+  assign o_default_select = ar_addr_r[WORD_LSB+:PROFILE_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (read_fire) begin
+      ar_valid_r <= 1'b1;
+    end else if (read_advance) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ar_addr_r <= '0;
+    else if (read_fire) ar_addr_r <= i_csr_araddr;
+  end
+
+  // read data
+  reg_e read_reg;
+  logic [DATA_W-1:0] read_data;
+  logic [RESP_W-1:0] read_resp;
+
+  assign read_reg = decode(ar_addr_r[CSR_ADDR_W-1:WORD_LSB]);
+
+  always_comb begin
+    read_data = '0;
+    read_resp = RESP_OKAY;
+    unique case (read_reg)
+      REG_NONE: read_resp = RESP_DECERR;
+      REG_ID: read_data = ID_VALUE;
+      REG_CONFIG0: begin
+        read_data[7:0]   = 8'(PROFILES);
+        read_data[11:8]  = 4'(TREES);
+        read_data[15:12] = 4'(LEAF_SIZE);
+        read_data[23:16] = 8'(SPILL);
+        read_data[31:24] = 8'(LATENCY);
+      end
+      REG_CONFIG1: begin
+        read_data[16:0]  = 17'(RULES);
+        read_data[24:17] = 8'(REGIONS);
+      end
+      REG_STATUS: begin
+        read_data[0] = i_init_done;
+        read_data[1] = i_update_idle;
+      end
+      REG_INT_STATUS: read_data[INT_BITS-1:0] = int_status_r;
+      REG_INT_ENABLE: read_data[INT_BITS-1:0] = int_enable_r;
+      REG_FAIL_ACTION: read_data[ACTION_DATA_W-1:0] = i_fail_action;
+      REG_COMMIT_STATUS: begin
+        read_data[$bits(commit_code_e)-1:0] = commit_code_r;
+        read_data[UPPER_LSB+:HALF_W] = commit_refusals_r;
+      end
+      REG_DESC_DATA0: read_data = desc_low_r;
+      REG_DESC_DATA1: read_data[DESC_HIGH_W-1:0] = desc_high_r;
+      REG_REGION_SELECT: begin
+        read_data[REGION_W-1:0] = region_index_r;
+        read_data[TREE_LSB+:TREE_W] = region_pipeline_r;
+        read_data[MEM_LSB+:MEM_W] = region_mem_r;
+      end
+      REG_REGION_BOUNDS: begin
+        if (region_selected) read_data = i_region_bounds;
+        else read_resp = RESP_SLVERR;
+      end
+      REG_REGION_STATE: begin
+        if (region_selected) begin
+          read_data[$bits(region_state_e)-1:0] = (i_region_state == REGION_RETIRING) ?
+              REGION_DRAINING : i_region_state;
+          read_data[UPPER_LSB+:HALF_W] = i_region_pending;
+        end else begin
+          read_resp = RESP_SLVERR;
+        end
+      end
+      REG_SPILL_STAGE: read_data = spill_stage_r[ar_addr_r[WORD_LSB+:STAGE_INDEX_W]];
+      REG_SPILL_SELECT: read_data[SPILL_INDEX_W-1:0] = spill_select_r;
+      REG_SPILL_STATE: begin
+        if (32'(spill_select_r) < SPILL) read_data = i_spill_state;
+        else read_resp = RESP_SLVERR;
+      end
+      REG_DEFAULT_ACTION: begin
+        if (profile_in_range(ar_addr_r[WORD_LSB+:PROFILE_W])) begin
+          read_data[ACTION_DATA_W-1:0] = i_default_staged;
+        end else begin
+          read_resp = RESP_SLVERR;
+        end
+      end
+      REG_COUNTER: read_data = counter_value;
+      default: begin
+        if (write_only(read_reg)) read_resp = RESP_SLVERR;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= 1'b0;
+    end else if (ar_valid_r && read_advance) begin
+      rvalid_r <= 1'b1;
+    end else if (i_csr_rready) begin
+      rvalid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_valid_r && read_advance) begin
+      rdata_r <= read_data;
+      rresp_r <= read_resp;
+    end
+  end
+
+  assign o_csr_rvalid = i_rst_n && rvalid_r;
+  assign o_csr_rdata  = rdata_r;
+  assign o_csr_rresp  = rresp_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // handshakes
+  a_ready_low_in_reset :
+  assert property (@(posedge i_clk) disable iff (1'b0)
+      !i_rst_n |-> !o_csr_awready && !o_csr_wready && !o_csr_arready && !o_csr_bvalid &&
+      !o_csr_rvalid);
+
+  a_aw_w_together :
+  assert property (o_csr_awready == o_csr_wready);
+
+  a_b_held :
+  assert property (o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(o_csr_bresp));
+
+  a_r_held :
+  assert property (o_csr_rvalid && !i_csr_rready |=> o_csr_rvalid && $stable(
+      o_csr_rdata
+  ) && $stable(
+      o_csr_rresp
+  ));
+
+  a_one_b_outstanding :
+  assert property ($onehot0({bvalid_r, commit_wait_r, bounds_wait_r, load_wait_r}));
+
+  a_commit_rsp_expected :
+  assert property (i_commit_rsp.valid |-> commit_wait_r);
+
+  a_bounds_done_expected :
+  assert property (i_bounds_done |-> bounds_wait_r);
+
+  // commits
+  a_commit_b_in_time :
+  assert property (write_fire && write_accept && write_reg == REG_COMMIT |-> ##[1:8] commit_done);
+
+  a_no_write_before_apply :
+  assert property (commit_done |=> !(o_desc_write.valid || o_default_write.valid ||
+      o_fail_write.valid || o_commit_req.valid || o_bounds_write.valid || o_spill_load.valid ||
+      o_spill_disarm.valid));
+
+  a_one_command :
+  assert property ($onehot0(
+      {
+        o_desc_write.valid,
+        o_default_write.valid,
+        o_fail_write.valid,
+        o_commit_req.valid,
+        o_bounds_write.valid,
+        o_spill_load.valid,
+        o_spill_disarm.valid
+      }
+  ));
+
+  a_irq_matches :
+  assert property (o_irq == |(int_status_r & int_enable_r));
+`endif
+
+endmodule
