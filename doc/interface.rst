@@ -262,7 +262,8 @@ priorities the lowest ``rule_id``. When a spill entry and a tree rule have equal
 priority and equal rule ID, the spill entry wins, so a rule can be patched
 through the spill bank under its own ID. Between two spill entries of equal
 rank the lower entry number wins, and between two trees the lower tree index
-wins.
+wins. Within one tree, slots with equal priority and rule ID must name the same
+action word, because the slot that wins among them is not specified.
 
 The result is formed by the first case that applies:
 

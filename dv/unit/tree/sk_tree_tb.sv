@@ -1,0 +1,119 @@
+module sk_tree_tb
+  import sk_pkg::*;
+#(
+    parameter int TREE_INDEX = 0,
+    parameter int TREES      = 4,
+    parameter int LEAF_SIZE  = 8,
+    parameter int RULES      = 1024
+) (
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_key_valid,
+    input  logic                                                i_bad_key,
+    input  logic [               KEY_W-1:0]                     i_key,
+    input  logic [              DESC_W-1:0]                     i_desc,
+    output logic [$bits(tree_result_t)-1:0]                     o_result,
+    output logic                                                o_result_valid,
+    input  logic [           TREE_MEMS-1:0]                     i_mnt_valid,
+    input  logic [           TREE_MEMS-1:0]                     i_mnt_write,
+    input  logic [           TREE_MEMS-1:0][         ROW_W-1:0] i_mnt_row,
+    input  logic [           TREE_MEMS-1:0][MAX_ROW_DATA_W-1:0] i_mnt_data,
+    output logic [           TREE_MEMS-1:0]                     o_mnt_ready,
+    output logic [           TREE_MEMS-1:0]                     o_mnt_rvalid,
+    output logic [           TREE_MEMS-1:0]                     o_mnt_rcorrected,
+    output logic [           TREE_MEMS-1:0]                     o_mnt_runcorrectable,
+    output logic [           TREE_MEMS-1:0][MAX_ROW_DATA_W-1:0] o_mnt_rdata,
+    input  logic [           TREE_MEMS-1:0]                     i_inj_valid,
+    input  logic [           TREE_MEMS-1:0]                     i_inj_two,
+    input  logic [           TREE_MEMS-1:0][     INJ_POS_W-1:0] i_inj_pos0,
+    input  logic [           TREE_MEMS-1:0][     INJ_POS_W-1:0] i_inj_pos1,
+    output logic [           TREE_MEMS-1:0]                     o_inj_taken,
+    output logic [           TREE_MEMS-1:0]                     o_report_valid,
+    output logic [           TREE_MEMS-1:0]                     o_report_uncorrectable,
+    output logic [           TREE_MEMS-1:0][      MEM_ID_W-1:0] o_report_mem_id,
+    output logic [           TREE_MEMS-1:0][         ROW_W-1:0] o_report_row,
+    output logic                                                o_init_done
+);
+
+  // key line from the first cut stage on, entries before it stay empty
+  line_t       line   [LATENCY];
+  descriptor_t desc_r;
+
+  always_comb begin
+    for (int stage = 0; stage < STAGE_CUT0; stage++) line[stage] = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line[STAGE_CUT0] <= '0;
+      desc_r <= '0;
+    end else begin
+      line[STAGE_CUT0] <= '0;
+      line[STAGE_CUT0].valid <= i_key_valid;
+      line[STAGE_CUT0].bad_key <= i_bad_key;
+      line[STAGE_CUT0].key <= key_t'(i_key);
+      desc_r <= descriptor_t'(i_desc);
+    end
+  end
+
+  for (genvar stage = STAGE_CUT0 + 1; stage < LATENCY; stage++) begin : g_line
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) line[stage] <= '0;
+      else line[stage] <= line[stage-1];
+    end
+  end
+
+  mnt_req_t     mnt_req  [TREE_MEMS];
+  mnt_rsp_t     mnt_rsp  [TREE_MEMS];
+  inj_t         inj      [TREE_MEMS];
+  logic         inj_taken[TREE_MEMS];
+  ecc_report_t  report   [TREE_MEMS];
+  tree_result_t result;
+
+  for (genvar index = 0; index < TREE_MEMS; index++) begin : g_memory
+    always_comb begin
+      mnt_req[index].valid = i_mnt_valid[index];
+      mnt_req[index].write = i_mnt_write[index];
+      mnt_req[index].row = i_mnt_row[index];
+      mnt_req[index].data = i_mnt_data[index];
+      inj[index].valid = i_inj_valid[index];
+      inj[index].two = i_inj_two[index];
+      inj[index].pos0 = i_inj_pos0[index];
+      inj[index].pos1 = i_inj_pos1[index];
+    end
+
+    assign o_mnt_ready[index] = mnt_rsp[index].ready;
+    assign o_mnt_rvalid[index] = mnt_rsp[index].rvalid;
+    assign o_mnt_rcorrected[index] = mnt_rsp[index].rcorrected[0];
+    assign o_mnt_runcorrectable[index] = mnt_rsp[index].runcorrectable[0];
+    assign o_mnt_rdata[index] = mnt_rsp[index].rdata;
+    assign o_inj_taken[index] = inj_taken[index];
+    assign o_report_valid[index] = report[index].valid;
+    assign o_report_uncorrectable[index] = report[index].uncorrectable;
+    assign o_report_mem_id[index] = report[index].mem_id;
+    assign o_report_row[index] = report[index].row;
+  end
+
+  sk_tree #(
+      .TREE_INDEX(TREE_INDEX),
+      .TREES     (TREES),
+      .LEAF_SIZE (LEAF_SIZE),
+      .RULES     (RULES)
+  ) u_tree (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_line     (line),
+      .i_desc     (desc_r),
+      .o_result   (result),
+      .i_mnt_req  (mnt_req),
+      .o_mnt_rsp  (mnt_rsp),
+      .i_inj      (inj),
+      .o_inj_taken(inj_taken),
+      .o_report   (report),
+      .o_init_done(o_init_done)
+  );
+
+  assign o_result = result;
+  assign o_result_valid = line[STAGE_MERGE].valid;
+
+endmodule

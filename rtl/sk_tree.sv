@@ -1,0 +1,194 @@
+module sk_tree
+  import sk_pkg::*;
+#(
+    parameter int TREE_INDEX = 0,
+    parameter int TREES      = 4,
+    parameter int LEAF_SIZE  = 8,
+    parameter int RULES      = 32768
+) (
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    // the tree taps a few stages of the key line and ignores the region of its descriptor
+    // verilator lint_off UNUSEDSIGNAL
+    input  line_t        i_line     [  LATENCY],
+    input  descriptor_t  i_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    output tree_result_t o_result,
+    input  mnt_req_t     i_mnt_req  [TREE_MEMS],
+    output mnt_rsp_t     o_mnt_rsp  [TREE_MEMS],
+    input  inj_t         i_inj      [TREE_MEMS],
+    output logic         o_inj_taken[TREE_MEMS],
+    output ecc_report_t  o_report   [TREE_MEMS],
+    output logic         o_init_done
+);
+
+  localparam int CUT0_DEPTH = cut0_depth(RULES, TREES);
+  localparam int CUT1_DEPTH = cut1_depth(RULES, TREES);
+  localparam int SPLIT_DEPTH = split_depth(RULES, TREES);
+  localparam int LEAF_DEPTH = leaf_depth(RULES, TREES, LEAF_SIZE);
+  localparam logic [MEM_ID_W-1:0] MEM_ID_BASE = MEM_ID_W'(TREE_INDEX * TREE_MEMS);
+
+  localparam pointer_t POINTER_NONE = '{level: LEVEL_NONE, default: '0};
+
+  logic     [SPLIT_LEVELS+2:0] level_init_done;
+
+  // root descriptor
+  pointer_t                    root_pointer;
+  logic     [ CUT_INDEX_W-1:0] root_index;
+
+  assign root_pointer = i_desc.valid ? i_desc.pointer : POINTER_NONE;
+
+  sk_cut_index u_root_index (
+      .i_src_addr(i_line[STAGE_CUT0].key.src_addr),
+      .i_dst_addr(i_line[STAGE_CUT0].key.dst_addr),
+      .i_param   (i_desc.param),
+      .o_index   (root_index)
+  );
+
+  // cut levels
+  pointer_t                   cut_pointer[3];
+  logic     [CUT_INDEX_W-1:0] cut_index  [3];
+  logic                       cut_error  [3];
+
+  assign cut_pointer[0] = root_pointer;
+  assign cut_index[0]   = root_index;
+  assign cut_error[0]   = 1'b0;
+
+  for (genvar level = 0; level < 2; level++) begin : g_cut
+    localparam int STAGE = STAGE_CUT0 + level * STAGES_PER_LEVEL;
+    localparam int LOCAL = LOCAL_CUT0 + level;
+
+    sk_cut #(
+        .LEVEL (level_e'(int'(LEVEL_CUT0) + level)),
+        .DEPTH ((level == 0) ? CUT0_DEPTH : CUT1_DEPTH),
+        .MEM_ID(MEM_ID_BASE + MEM_ID_W'(LOCAL))
+    ) u_cut (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_line_address(i_line[STAGE]),
+        .i_line_decode (i_line[STAGE+2]),
+        .i_pointer     (cut_pointer[level]),
+        .i_index       (cut_index[level]),
+        .i_error       (cut_error[level]),
+        .o_pointer     (cut_pointer[level+1]),
+        .o_index       (cut_index[level+1]),
+        .o_error       (cut_error[level+1]),
+        .i_mnt_req     (i_mnt_req[LOCAL]),
+        .o_mnt_rsp     (o_mnt_rsp[LOCAL]),
+        .i_inj         (i_inj[LOCAL]),
+        .o_inj_taken   (o_inj_taken[LOCAL]),
+        .o_report      (o_report[LOCAL]),
+        .o_init_done   (level_init_done[level])
+    );
+  end
+
+  // split levels
+  pointer_t split_pointer[SPLIT_LEVELS+1];
+  logic     split_error  [SPLIT_LEVELS+1];
+
+  assign split_pointer[0] = cut_pointer[2];
+  assign split_error[0]   = cut_error[2];
+
+  for (genvar level = 0; level < SPLIT_LEVELS; level++) begin : g_split
+    localparam int STAGE = STAGE_SPLIT0 + level * STAGES_PER_LEVEL;
+    localparam int LOCAL = LOCAL_SPLIT0 + level;
+
+    sk_split #(
+        .LEVEL (level_e'(int'(LEVEL_SPLIT0) + level)),
+        .DEPTH (SPLIT_DEPTH),
+        .MEM_ID(MEM_ID_BASE + MEM_ID_W'(LOCAL))
+    ) u_split (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_line_address(i_line[STAGE]),
+        .i_line_decode (i_line[STAGE+2]),
+        .i_pointer     (split_pointer[level]),
+        .i_error       (split_error[level]),
+        .o_pointer     (split_pointer[level+1]),
+        .o_error       (split_error[level+1]),
+        .i_mnt_req     (i_mnt_req[LOCAL]),
+        .o_mnt_rsp     (o_mnt_rsp[LOCAL]),
+        .i_inj         (i_inj[LOCAL]),
+        .o_inj_taken   (o_inj_taken[LOCAL]),
+        .o_report      (o_report[LOCAL]),
+        .o_init_done   (level_init_done[2+level])
+    );
+  end
+
+  // leaf
+  mnt_req_t    leaf_mnt_req  [LEAF_SIZE];
+  mnt_rsp_t    leaf_mnt_rsp  [LEAF_SIZE];
+  inj_t        leaf_inj      [LEAF_SIZE];
+  logic        leaf_inj_taken[LEAF_SIZE];
+  ecc_report_t leaf_report   [LEAF_SIZE];
+
+  for (genvar column = 0; column < TREE_MEMS - LOCAL_LEAF0; column++) begin : g_leaf_port
+    if (column < LEAF_SIZE) begin : g_column
+      assign leaf_mnt_req[column] = i_mnt_req[LOCAL_LEAF0+column];
+      assign leaf_inj[column] = i_inj[LOCAL_LEAF0+column];
+      assign o_mnt_rsp[LOCAL_LEAF0+column] = leaf_mnt_rsp[column];
+      assign o_inj_taken[LOCAL_LEAF0+column] = leaf_inj_taken[column];
+      assign o_report[LOCAL_LEAF0+column] = leaf_report[column];
+    end else begin : g_absent
+      assign o_mnt_rsp[LOCAL_LEAF0+column] = '0;
+      assign o_inj_taken[LOCAL_LEAF0+column] = 1'b0;
+      assign o_report[LOCAL_LEAF0+column] = '0;
+    end
+  end
+
+  sk_leaf #(
+      .LEAF_SIZE  (LEAF_SIZE),
+      .DEPTH      (LEAF_DEPTH),
+      .MEM_ID_BASE(MEM_ID_BASE + MEM_ID_W'(LOCAL_LEAF0))
+  ) u_leaf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_line_address(i_line[STAGE_LEAF]),
+      .i_line_match  (i_line[STAGE_LEAF+2]),
+      .i_pointer     (split_pointer[SPLIT_LEVELS]),
+      .i_error       (split_error[SPLIT_LEVELS]),
+      .o_result      (o_result),
+      .i_mnt_req     (leaf_mnt_req),
+      .o_mnt_rsp     (leaf_mnt_rsp),
+      .i_inj         (leaf_inj),
+      .o_inj_taken   (leaf_inj_taken),
+      .o_report      (leaf_report),
+      .o_init_done   (level_init_done[SPLIT_LEVELS+2])
+  );
+
+  assign o_init_done = &level_init_done;
+
+  if (TREE_INDEX < 0 || TREE_INDEX >= TREES || TREES > MAX_TREES) begin : g_index_check
+    $error("tree index %0d outside %0d pipelines", TREE_INDEX, TREES);
+  end
+
+  if (STAGE_CUT0 + (2 + SPLIT_LEVELS) * STAGES_PER_LEVEL != STAGE_LEAF ||
+      STAGE_LEAF + LEAF_STAGES != STAGE_MERGE) begin : g_stage_check
+    $error("tree levels do not fill stages %0d to %0d", STAGE_CUT0, STAGE_MERGE - 1);
+  end
+
+`ifndef SYNTHESIS
+  a_desc_with_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_desc.valid |-> i_line[STAGE_CUT0].valid && !i_line[STAGE_CUT0].bad_key);
+
+  a_result_with_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_result.hit || o_result.uncorrectable |->
+      i_line[STAGE_MERGE].valid && !i_line[STAGE_MERGE].bad_key);
+
+  a_result_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_result.hit && o_result.uncorrectable));
+
+  a_miss_without_root :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line[STAGE_CUT0].valid && !i_desc.valid |-> ##(STAGE_MERGE - STAGE_CUT0) !o_result.hit &&
+      !o_result.uncorrectable);
+
+  a_reads_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line[STAGE_CUT0].valid |-> o_init_done);
+`endif
+
+endmodule
