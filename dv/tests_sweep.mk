@@ -1,0 +1,32 @@
+# parameter sweep at the top level, one build of the harness a point. Rule
+# capacities above 8,192 are reached in lint, elaboration and synthesis only.
+
+SWEEP_FILES := rtl/sk_acl.f rtl/sk_macros.f dv/tb/sk_tb_top.sv
+SWEEP_PYPATH := dv/model dv/tests
+
+# name, test class, parameters, seed
+define sweep_test
+$(eval $(call cocotb_test,$(1)))
+$(1)_TOP := sk_tb_top
+$(1)_MODULE := test_sweep
+$(1)_FILES := $(SWEEP_FILES)
+$(1)_PYPATH := $(SWEEP_PYPATH)
+$(1)_PARAMS := $(3)
+$(1)_SEED := $(4)
+test-$(1): export COCOTB_TEST_FILTER := $(2)
+endef
+
+$(eval $(call sweep_test,sweep_t1_l4_r1k_s16_p1,LookupSweep,PROFILES=1 TREES=1 LEAF_SIZE=4 RULES=1024 SPILL=16,41))
+$(eval $(call sweep_test,sweep_t2_l8_r1k_s64_p64,LookupSweep,PROFILES=64 TREES=2 LEAF_SIZE=8 RULES=1024 SPILL=64,42))
+$(eval $(call sweep_test,sweep_t3_l4_r1k_s16_p4,LookupSweep,PROFILES=4 TREES=3 LEAF_SIZE=4 RULES=1024 SPILL=16,43))
+$(eval $(call sweep_test,sweep_t3_l4_r2k_s32_p16,LookupSweep,PROFILES=16 TREES=3 LEAF_SIZE=4 RULES=2048 SPILL=32,44))
+$(eval $(call sweep_test,sweep_t4_l8_r2k_s16_p4,LookupSweep,PROFILES=4 TREES=4 LEAF_SIZE=8 RULES=2048 SPILL=16,45))
+$(eval $(call sweep_test,sweep_t2_l4_r4k_s32_p1,LookupSweep,PROFILES=1 TREES=2 LEAF_SIZE=4 RULES=4096 SPILL=32,46))
+$(eval $(call sweep_test,sweep_t4_l4_r4k_s64_p16,LookupSweep,PROFILES=16 TREES=4 LEAF_SIZE=4 RULES=4096 SPILL=64,47))
+$(eval $(call sweep_test,sweep_t1_l8_r8k_s32_p4,LookupSweep,PROFILES=4 TREES=1 LEAF_SIZE=8 RULES=8192 SPILL=32,48))
+$(eval $(call sweep_test,sweep_t3_l8_r8k_s64_p64,LookupSweep,PROFILES=64 TREES=3 LEAF_SIZE=8 RULES=8192 SPILL=64,49))
+$(eval $(call sweep_test,sweep_t4_l8_r8k_s64_p16,LookupSweep,PROFILES=16 TREES=4 LEAF_SIZE=8 RULES=8192 SPILL=64,50))
+
+# statistics at the smallest and largest rule ID space
+$(eval $(call sweep_test,sweep_stats_t2_l8_r1k_s64_p64,StatisticsSweep,PROFILES=64 TREES=2 LEAF_SIZE=8 RULES=1024 SPILL=64,51))
+$(eval $(call sweep_test,sweep_stats_t4_l8_r8k_s64_p16,StatisticsSweep,PROFILES=16 TREES=4 LEAF_SIZE=8 RULES=8192 SPILL=64,52))
