@@ -1,0 +1,109 @@
+from skmodel import regs
+from skmodel.builder import build_tree
+from skmodel.geometry import ALL_TARGETS, even_bounds
+
+from .axi_agents import OKAY
+
+
+class Control:
+    def __init__(self, env):
+        self.env = env
+        self.csr = env.csr
+        self.image = env.image
+
+    async def write(self, address, value, expect=OKAY):
+        record = await self.csr.write(address, value)
+        assert record is not None, f"write to {address:#06x} was lost to a reset"
+        if expect is not None:
+            assert (
+                record.resp == expect
+            ), f"write {value:#x} to {address:#06x} answered {record.resp}, expected {expect}"
+        return record
+
+    async def read(self, address, expect=OKAY):
+        value, resp = await self.csr.read(address)
+        if expect is not None:
+            assert resp == expect, f"read of {address:#06x} answered {resp}, expected {expect}"
+        return value
+
+    async def set_bounds(self, pipeline, region, bounds, expect=OKAY):
+        for target in ALL_TARGETS:
+            first, last = bounds.range(target)
+            await self.write(regs.REGION_SELECT, regs.REGION_SELECT_WORD(region, pipeline, target))
+            await self.write(regs.REGION_BOUNDS, regs.REGION_BOUNDS_WORD(first, last), expect)
+
+    async def region_state(self, pipeline, region, memory=0):
+        await self.write(regs.REGION_SELECT, regs.REGION_SELECT_WORD(region, pipeline, memory))
+        value = await self.read(regs.REGION_STATE)
+        return value & 0x3, value >> 16
+
+    async def write_image(self, image, expect=OKAY):
+        for address, data in image.writes():
+            resp = await self.image.write(address, data)
+            assert resp == expect, f"image burst at {address:#012x} answered {resp}"
+        if expect == OKAY:
+            self.env.scoreboard.reference.image_written(image)
+
+    def region_bounds(self, pipeline, region, slots):
+        # regions past the slot count reuse the same rows
+        geometry = self.env.scoreboard.reference.geometry
+        return even_bounds(geometry, pipeline, region % slots, slots)
+
+    async def load_tree(self, pairs, pipeline, region, bounds):
+        geometry = self.env.scoreboard.reference.geometry
+        image = build_tree(
+            pairs, geometry.leaf_size, geometry, bounds, region=region, pipeline=pipeline
+        )
+        await self.write_image(image)
+        return image
+
+    async def arm(self, profile, tree, descriptor):
+        low, high = descriptor.data_words()
+        await self.write(regs.DESC_DATA0, low)
+        await self.write(regs.DESC_DATA1, high)
+        await self.write(regs.DESC_WRITE, regs.DESC_WRITE_WORD(profile, tree))
+
+    async def commit(self, profile, mask, spill=False):
+        record = await self.csr.write(regs.COMMIT, regs.COMMIT_WORD(profile, mask, int(spill)))
+        assert record is not None, "commit was lost to a reset"
+        return record
+
+    async def commit_ok(self, profile, mask, spill=False):
+        record = await self.commit(profile, mask, spill)
+        if record.resp != OKAY:
+            status = await self.read(regs.COMMIT_STATUS)
+            raise AssertionError(
+                f"commit of profile {profile} mask {mask:#x} refused with code {status & 0xF}"
+            )
+        return record
+
+    async def default_action(self, profile, action):
+        await self.write(regs.DEFAULT_ACTION(profile), action.to_int())
+
+    async def fail_action(self, action):
+        return await self.write(regs.FAIL_ACTION, action.to_int())
+
+    async def load_spill(self, entry, owner, spill_entry, expect=OKAY):
+        for index, word in enumerate(spill_entry.stage_words()):
+            await self.write(regs.SPILL_STAGE(index), word)
+        return await self.write(regs.SPILL_LOAD, regs.SPILL_LOAD_WORD(entry, owner), expect)
+
+    async def burst_writes(self, writes):
+        tasks = [self.csr.start_write(address, value) for address, value in writes]
+        records = []
+        for task in tasks:
+            records.append(await task)
+        return records
+
+    def spill_writes(self, entry, owner, spill_entry):
+        writes = [
+            (regs.SPILL_STAGE(index), word) for index, word in enumerate(spill_entry.stage_words())
+        ]
+        writes.append((regs.SPILL_LOAD, regs.SPILL_LOAD_WORD(entry, owner)))
+        return writes
+
+    async def disarm_spill(self, entry):
+        await self.write(regs.SPILL_DISARM, entry)
+
+    async def counter(self, index):
+        return await self.read(regs.COUNTER(index))

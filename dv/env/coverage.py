@@ -1,0 +1,105 @@
+import os
+
+from cocotb_coverage.coverage import CoverPoint, coverage_db
+
+
+@CoverPoint("sk.key.window", xf=lambda count: count, bins=list(range(8)))
+def sample_key_window(count):
+    pass
+
+
+@CoverPoint("sk.key.family", xf=lambda ipv4: "ipv4" if ipv4 else "ipv6", bins=["ipv4", "ipv6"])
+def sample_key_family(ipv4):
+    pass
+
+
+@CoverPoint(
+    "sk.result.kind",
+    xf=lambda kind: kind,
+    bins=["hit", "spill_hit", "miss", "err_uncorrectable", "err_bad_key"],
+)
+def sample_result_kind(kind):
+    pass
+
+
+@CoverPoint("sk.result.latency", xf=lambda exact: exact, bins=["exact", "after_stall"])
+def sample_result_latency(exact):
+    pass
+
+
+STALL_BINS = [(1, 1), (2, 7), (8, 39), (40, 199), (200, 1 << 30)]
+
+
+@CoverPoint(
+    "sk.result.stall",
+    xf=lambda length: length,
+    bins=STALL_BINS,
+    rel=lambda length, limits: limits[0] <= length <= limits[1],
+)
+def sample_result_stall(length):
+    pass
+
+
+@CoverPoint("sk.commit.key_offset", xf=lambda offset: offset, bins=[-2, -1, 0, 1])
+def sample_commit_key_offset(offset):
+    pass
+
+
+@CoverPoint("sk.commit.outcome", xf=lambda outcome: outcome, bins=["okay", "refused"])
+def sample_commit_outcome(outcome):
+    pass
+
+
+@CoverPoint("sk.image.commit_offset", xf=lambda offset: offset, bins=[-1, 0, 1])
+def sample_image_commit_offset(offset):
+    pass
+
+
+@CoverPoint("sk.image.held_release", xf=lambda event: event, bins=["held", "released_at_drain"])
+def sample_image_held(event):
+    pass
+
+
+@CoverPoint("sk.reset.during", xf=lambda state: state, bins=["idle", "traffic", "update"])
+def sample_reset_during(state):
+    pass
+
+
+@CoverPoint(
+    "sk.reset.first_access",
+    xf=lambda port: port,
+    bins=["key", "result", "image_write", "image_read", "csr_write", "csr_read"],
+)
+def sample_reset_first_access(port):
+    pass
+
+
+@CoverPoint(
+    "sk.corner",
+    xf=lambda name: name,
+    bins=["full_wildcard", "split_threshold", "port_0", "port_65535"],
+)
+def sample_corner(name):
+    pass
+
+
+def hits(name):
+    return dict(coverage_db[name].detailed_coverage)
+
+
+def require_bins(name, wanted, since=None):
+    """Fails the test unless every wanted bin was sampled after the snapshot since."""
+    before = since.get(name, {}) if since else {}
+    now = hits(name)
+    missing = [bin_name for bin_name in wanted if now.get(bin_name, 0) <= before.get(bin_name, 0)]
+    assert not missing, f"cover point {name} missed bins {missing}"
+
+
+def snapshot():
+    return {name: hits(name) for name, item in coverage_db.items() if isinstance(item, CoverPoint)}
+
+
+def export(test_name):
+    folder = os.environ.get("SK_COVERAGE_DIR", ".")
+    os.makedirs(folder, exist_ok=True)
+    coverage_db.export_to_yaml(os.path.join(folder, f"coverage_{test_name}.yml"))

@@ -1,0 +1,416 @@
+from dataclasses import dataclass, field
+
+from skmodel import regs
+from skmodel.fields import (
+    SPILL_STAGE_WORDS,
+    TARGET_ACTION,
+    TARGET_BEATS,
+    TARGET_LEAF,
+    Action,
+    Descriptor,
+    Key,
+    Result,
+    Rule,
+    SpillEntry,
+    spill_from_stage_words,
+)
+from skmodel.refmodel import LATENCY, ModelError, RefModel
+
+from . import coverage
+from .axi_agents import DECERR, OKAY, SLVERR
+
+REGION_FREE = 0
+REGION_ACTIVE = 1
+REGION_DRAINING = 2
+UNSURE = -1
+
+AWSIZE_BEAT = 4
+AWBURST_INCR = 1
+FULL_STROBE = 0xFFFF
+IMAGE_TARGETS = 10
+BEAT_BYTES = 16
+
+
+@dataclass
+class CommitCheck:
+    record: object
+    profile: int
+    mask: int
+    spill: bool
+    allowed: set = field(default_factory=set)
+
+
+class Reference:
+    """Follows the control and image ports and feeds every accepted change into the
+    reference model at the cycle it takes effect.
+
+    Where the block may answer either way (a region that may still be draining, rows
+    that may still be pending), both answers are accepted and the model follows the block.
+    """
+
+    def __init__(self, parameters):
+        self.parameters = parameters
+        self.profiles = parameters["PROFILES"]
+        self.trees = parameters["TREES"]
+        self.regions = parameters["REGIONS"]
+        self.model = RefModel(
+            profiles=self.profiles,
+            trees=self.trees,
+            leaf_size=parameters["LEAF_SIZE"],
+            rules=parameters["RULES"],
+            spill=parameters["SPILL"],
+            regions=self.regions,
+        )
+        self.geometry = self.model.geometry
+        self.errors = []
+        self.commits = []
+        self.image_bursts = None
+        self.reset(0)
+
+    def reset(self, cycle):
+        self.model.reset(cycle)
+        self.desc_data = [0, 0]
+        self.armed = {}
+        self.current = {}
+        self.active = {}
+        self.spill_stage = [0] * SPILL_STAGE_WORDS
+        self.select = (0, 0, 0)
+        self.bounds = {}
+        self.images = {}
+        self.thresholds = {}
+        self.wildcard_ids = {}
+        self.reset_cycle = cycle
+
+    def error(self, text):
+        self.errors.append(text)
+
+    # key and result words
+
+    def decode_key(self, tdata):
+        return Key.from_int(tdata)
+
+    def decode_result(self, tdata):
+        return Result.from_int(tdata).to_dict()
+
+    def expected(self, accept):
+        key = accept.key
+        result = self.model.classify(key, accept.cycle)
+        self.model.statistics.count(result, key.frame_length)
+        self.sample_corners(key, result)
+        if result.err_bad_key:
+            coverage.sample_result_kind("err_bad_key")
+        elif result.err_uncorrectable:
+            coverage.sample_result_kind("err_uncorrectable")
+        elif result.spill_hit:
+            coverage.sample_result_kind("spill_hit")
+        else:
+            coverage.sample_result_kind("hit" if result.hit else "miss")
+        return result.to_dict()
+
+    def sample_corners(self, key, result):
+        coverage.sample_key_family(key.ipv4)
+        if 0 in (key.src_port, key.dst_port):
+            coverage.sample_corner("port_0")
+        if 0xFFFF in (key.src_port, key.dst_port):
+            coverage.sample_corner("port_65535")
+        for code, values in self.thresholds.items():
+            if key.field_value(code) in values:
+                coverage.sample_corner("split_threshold")
+                break
+        if result.hit and result.rule_id in self.wildcard_ids.get(key.profile, ()):
+            coverage.sample_corner("full_wildcard")
+
+    # images
+
+    def image_written(self, image):
+        self.images[(image.pipeline, image.region)] = image
+        for code, value in image.thresholds:
+            self.thresholds.setdefault(code, set()).add(value)
+
+    # regions
+
+    def region_state(self, pipeline, region, cycle):
+        """FREE, ACTIVE, or UNSURE inside the drain window after a retirement."""
+        for start, end in self.active.get((pipeline, region), ()):
+            if start <= cycle and (end is None or cycle < end):
+                return REGION_ACTIVE
+            if end is not None and end <= cycle < end + LATENCY:
+                return UNSURE
+        return REGION_FREE
+
+    def _activate(self, pipeline, region, cycle):
+        self.active.setdefault((pipeline, region), []).append([cycle, None])
+
+    def _retire(self, pipeline, region, cycle):
+        for interval in self.active.get((pipeline, region), ()):
+            if interval[1] is None:
+                interval[1] = cycle
+
+    def _owner_count(self, pipeline, region):
+        return sum(
+            1
+            for (profile, tree), descriptor in self.current.items()
+            if tree == pipeline and descriptor.valid and descriptor.region == region
+        )
+
+    def _maybe_pending(self, pipeline, region, first, last):
+        """True if an accepted image burst to the region may have rows unwritten in [first, last]."""
+        for burst in self.image_bursts or ():
+            _, burst_pipeline, burst_region, _ = split_image_address(burst.address)
+            if (burst_pipeline, burst_region) != (pipeline, region):
+                continue
+            if burst.discarded or burst.resp not in (-1, OKAY, SLVERR):
+                continue
+            if burst.aw_cycle > last:
+                continue
+            if burst.b_cycle < 0 or burst.b_cycle >= first:
+                return True
+        return False
+
+    # control port
+
+    def csr_write(self, record):
+        address = record.address
+        data = record.data
+        okay = record.resp == OKAY
+        if record.strobe != 0xF:
+            if okay:
+                self.error(
+                    f"cycle {record.b_cycle}: write to {address:#06x} with strobe "
+                    f"{record.strobe:#x} answered OKAY"
+                )
+            return
+        if address == regs.COMMIT:
+            self._commit(record)
+            return
+        if address == regs.REGION_BOUNDS and not okay:
+            self._bounds(record)
+            return
+        if address == regs.SPILL_LOAD and not okay:
+            entry, owner = data & 0x3F, data >> 8 & 0x3F
+            bank = self.model.spill_bank
+            if entry < bank.size and owner < self.profiles:
+                if bank.state(entry, record.aw_cycle) == "FREE":
+                    self.error(
+                        f"cycle {record.b_cycle}: SPILL_LOAD {data:#x} of a FREE entry refused"
+                    )
+            return
+        if not okay:
+            return
+        if address == regs.DESC_DATA0:
+            self.desc_data[0] = data
+        elif address == regs.DESC_DATA1:
+            self.desc_data[1] = data & 0x3FFFFF
+        elif address == regs.DESC_WRITE:
+            profile, tree = data & 0x3F, data >> 8 & 0x3
+            if profile >= self.profiles or tree >= self.trees:
+                self.error(
+                    f"cycle {record.b_cycle}: DESC_WRITE {data:#x} out of range answered OKAY"
+                )
+                return
+            word = self.desc_data[0] | self.desc_data[1] << 32
+            self.armed[(profile, tree)] = Descriptor.from_int(word)
+        elif address == regs.REGION_SELECT:
+            self.select = (data & 0x7F, data >> 8 & 0x3, data >> 12 & 0xF)
+        elif address == regs.REGION_BOUNDS:
+            self._bounds(record)
+        elif regs.SPILL_STAGE(0) <= address <= regs.SPILL_STAGE(15):
+            self.spill_stage[(address - regs.SPILL_STAGE(0)) // 4] = data
+        elif address == regs.SPILL_LOAD:
+            self._spill_load(record)
+        elif address == regs.SPILL_DISARM:
+            self.model.spill_bank.disarm(data & 0x3F)
+        elif regs.DEFAULT_ACTION(0) <= address <= regs.DEFAULT_ACTION(63):
+            profile = (address - regs.DEFAULT_ACTION(0)) // 4
+            if profile < self.profiles:
+                self.model.stage_default_action(profile, Action.from_int(data & 0x1FFFFFFF))
+        elif address == regs.FAIL_ACTION:
+            self.model.set_fail_action(Action.from_int(data & 0x1FFFFFFF), record.b_cycle)
+
+    def bounds_refusals(self, selection, first, last, record):
+        """Reasons that must refuse a bounds write, and whether one may apply."""
+        region, pipeline, memory = selection
+        if region >= self.regions or pipeline >= self.trees or memory >= IMAGE_TARGETS:
+            return ["selection out of range"], False
+        reasons = []
+        if first <= last and last >= self.geometry.depth(memory):
+            reasons.append(f"last row {last} past the depth")
+        if first <= last:
+            for (other_region, other_pipeline, other_memory), (low, high) in self.bounds.items():
+                if other_memory != memory or (other_region, other_pipeline) == (region, pipeline):
+                    continue
+                if memory != TARGET_ACTION and other_pipeline != pipeline:
+                    continue
+                if low <= high and low <= last and first <= high:
+                    reasons.append(f"overlaps region {other_region} of pipeline {other_pipeline}")
+        state = self.region_state(pipeline, region, record.aw_cycle)
+        if state == REGION_ACTIVE:
+            reasons.append("region active")
+        maybe = state == UNSURE or self._maybe_pending(
+            pipeline, region, record.aw_cycle, record.b_cycle
+        )
+        return reasons, maybe
+
+    def _bounds(self, record):
+        first, last = record.data & 0xFFFF, record.data >> 16
+        reasons, maybe = self.bounds_refusals(self.select, first, last, record)
+        okay = record.resp == OKAY
+        if okay and reasons:
+            self.error(
+                f"cycle {record.b_cycle}: REGION_BOUNDS {record.data:#x} for {self.select} "
+                f"answered OKAY though {reasons[0]}"
+            )
+        elif not okay and not reasons and not maybe:
+            self.error(
+                f"cycle {record.b_cycle}: REGION_BOUNDS {record.data:#x} for {self.select} "
+                f"refused with no reason"
+            )
+        if okay:
+            self.bounds[self.select] = (first, last)
+
+    def _spill_load(self, record):
+        entry, owner = record.data & 0x3F, record.data >> 8 & 0x3F
+        bank = self.model.spill_bank
+        if entry >= bank.size or owner >= self.profiles:
+            self.error(
+                f"cycle {record.b_cycle}: SPILL_LOAD {record.data:#x} out of range answered OKAY"
+            )
+            return
+        if bank.active[entry]:
+            self.error(
+                f"cycle {record.b_cycle}: SPILL_LOAD into active entry {entry} answered OKAY"
+            )
+            return
+        spill = SpillEntry.from_int(spill_from_stage_words(self.spill_stage))
+        bank.force_load(entry, spill.rule, spill.action, owner)
+
+    def commit_codes(self, profile, mask, spill, record):
+        """Status codes allowed for a commit, OK included when it may pass."""
+        allowed = set()
+        if profile >= self.profiles:
+            return {regs.COMMIT_BAD_PROFILE}
+        if mask >> self.trees or (mask == 0 and not spill):
+            return {regs.COMMIT_BAD_MASK}
+        masked = [tree for tree in range(self.trees) if mask >> tree & 1]
+        if any((profile, tree) not in self.armed for tree in masked):
+            return {regs.COMMIT_NOT_ARMED}
+        busy = False
+        for tree in masked:
+            descriptor = self.armed[(profile, tree)]
+            if not descriptor.valid:
+                continue
+            if descriptor.region >= self.regions:
+                return {regs.COMMIT_REGION_BUSY}
+            state = self.region_state(tree, descriptor.region, record.aw_cycle)
+            later = self.region_state(tree, descriptor.region, record.b_cycle)
+            current = self.current.get((profile, tree))
+            same = current is not None and current.valid and current.region == descriptor.region
+            if state == REGION_ACTIVE and later == REGION_ACTIVE and not same:
+                return {regs.COMMIT_REGION_BUSY}
+            if state != REGION_FREE or later != REGION_FREE:
+                busy = True
+        if busy:
+            allowed.add(regs.COMMIT_REGION_BUSY)
+        for tree in masked:
+            descriptor = self.armed[(profile, tree)]
+            if descriptor.valid and self._maybe_pending(
+                tree, descriptor.region, record.aw_cycle, record.b_cycle
+            ):
+                allowed.add(regs.COMMIT_ROWS_PENDING)
+        allowed.add(regs.COMMIT_OK)
+        return allowed
+
+    def _commit(self, record):
+        data = record.data
+        profile, mask, spill = data & 0x3F, data >> 8 & 0xF, bool(data >> 16 & 1)
+        check = CommitCheck(record, profile, mask, spill)
+        check.allowed = self.commit_codes(profile, mask, spill, record)
+        self.commits.append(check)
+        okay = record.resp == OKAY
+        coverage.sample_commit_outcome("okay" if okay else "refused")
+        if okay and regs.COMMIT_OK not in check.allowed:
+            self.error(
+                f"cycle {record.b_cycle}: COMMIT {data:#x} answered OKAY, expected one of "
+                f"codes {sorted(check.allowed)}"
+            )
+            return
+        if not okay:
+            if check.allowed == {regs.COMMIT_OK}:
+                self.error(f"cycle {record.b_cycle}: COMMIT {data:#x} refused, expected to pass")
+            elif record.resp != SLVERR:
+                self.error(f"cycle {record.b_cycle}: COMMIT {data:#x} answered {record.resp}")
+            return
+        trees = {}
+        for tree in range(self.trees):
+            if not mask >> tree & 1:
+                continue
+            descriptor = self.armed.pop((profile, tree))
+            previous = self.current.get((profile, tree))
+            self.current[(profile, tree)] = descriptor
+            if previous is not None and previous.valid:
+                if not (descriptor.valid and descriptor.region == previous.region):
+                    if self._owner_count(tree, previous.region) == 0:
+                        self._retire(tree, previous.region, record.b_cycle)
+            if descriptor.valid:
+                if not (
+                    previous is not None and previous.valid and previous.region == descriptor.region
+                ):
+                    self._activate(tree, descriptor.region, record.b_cycle)
+                image = self.images.get((tree, descriptor.region))
+                if image is None or image.descriptor != descriptor:
+                    raise ModelError(
+                        f"commit of profile {profile} names region {descriptor.region} of "
+                        f"pipeline {tree}, which holds no image with that descriptor"
+                    )
+                trees[tree] = image
+            else:
+                trees[tree] = []
+        version = self.model.commit(profile, record.b_cycle, trees=trees, spill_flag=spill)
+        self.wildcard_ids[profile] = {
+            item[2].rule_id
+            for item in version.search
+            if item[2] == Rule(priority=item[2].priority, rule_id=item[2].rule_id)
+        }
+
+    # image port
+
+    def image_burst(self, burst):
+        expected = self.image_response(burst)
+        if expected is None:
+            return
+        if burst.resp not in expected:
+            self.error(
+                f"cycle {burst.b_cycle}: image burst at {burst.address:#012x} answered "
+                f"{burst.resp}, expected {sorted(expected)}"
+            )
+
+    def image_response(self, burst):
+        target, pipeline, region, offset = split_image_address(burst.address)
+        if target >= IMAGE_TARGETS or pipeline >= self.trees or region >= self.regions:
+            return {DECERR}
+        beats = TARGET_BEATS[target]
+        row_bytes = beats * BEAT_BYTES
+        if (
+            burst.size != AWSIZE_BEAT
+            or burst.burst != AWBURST_INCR
+            or offset % row_bytes
+            or burst.length % beats
+        ):
+            return {SLVERR}
+        state = self.region_state(pipeline, region, burst.aw_cycle)
+        if state == REGION_ACTIVE:
+            return {SLVERR}
+        first_row = offset // row_bytes
+        rows = range(first_row, first_row + burst.length // beats)
+        first, last = self.bounds.get((region, pipeline, target), (1, 0))
+        if target == TARGET_LEAF:
+            rows = [slot // self.geometry.leaf_size for slot in rows]
+        if any(not first <= row <= last for row in rows):
+            return {SLVERR}
+        if any(strobe != FULL_STROBE for strobe in burst.strobes):
+            return {SLVERR}
+        return {OKAY}
+
+
+def split_image_address(address):
+    return address >> 36 & 0xF, address >> 34 & 0x3, address >> 27 & 0x7F, address & 0x7FFFFFF
