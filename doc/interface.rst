@@ -696,7 +696,8 @@ rises) is the commit point, T.
    * - 2
      - REGION_BUSY
      - An armed descriptor with its valid bit set names a region that is not
-       below ``REGIONS`` or is not FREE.
+       below ``REGIONS``, or is not FREE and is not the region already current
+       for that (profile, tree).
    * - 3
      - ROWS_PENDING
      - Such a region has an image row that was accepted (its address
@@ -1078,9 +1079,14 @@ Concurrent requests
 
    * - Requests that meet
      - Outcome
-   * - An image address handshake and a commit naming its region in the same
-       cycle
-     - The commit is refused with ROWS_PENDING.
+   * - An image address handshake for a region that a commit names, in the
+       cycle of the ``COMMIT`` write's handshake or in any later cycle before
+       the commit point
+     - The commit is refused with ROWS_PENDING and the image write is
+       accepted. An address handshake at or after the commit point finds the
+       region ACTIVE and is refused. An earlier handshake refuses the commit
+       only if one of its rows is still unwritten when the commit is
+       evaluated.
    * - A held image write and the drain of its region
      - The write is checked again in the cycle after the region becomes FREE
        and is accepted if it passes.
@@ -1119,6 +1125,6 @@ After reset the block writes every row of every memory with zero (valid check
 bits, no valid leaf slot) and clears every statistics counter. This
 initialization takes one cycle per row of the deepest memory. The key port and
 the image port accept nothing until it ends, which is shown by
-``STATUS.INIT_DONE``. The control port accepts accesses from the first cycle
-after reset. A key accepted right after initialization, with no commit yet,
+``STATUS.INIT_DONE``. The control port's ready outputs are high in the
+first cycle after reset, so an access presented then is taken in that cycle. A key accepted right after initialization, with no commit yet,
 gets the reset default action with ``hit`` clear.
