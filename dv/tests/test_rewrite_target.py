@@ -1,0 +1,140 @@
+import pyuvm
+from skmodel import regs, rulegen
+from skmodel.builder import build_tree, partition
+from skmodel.refmodel import LATENCY
+from update_helpers import (
+    Pool,
+    check_commit_ack,
+    check_every_latency,
+    first_offer,
+    renumber,
+    write_image,
+)
+
+from env import coverage
+from env.base_test import SkBaseTest, full_rate_faults, switching_keys
+from env.clocking import wait_cycles
+from env.control import Control
+
+PROFILE = 0
+OTHER_PROFILE = 1
+FIXED_TREES = 3
+REWRITTEN = 3
+BASE_SET = "mix-medium-321"
+# sets that supply the rewritten tree's rules, small in both addresses
+BIG_SETS = tuple(f"mix-2000-{322 + index}" for index in range(40))
+REWRITE_LIMIT = 4096
+OUTSTANDING = 4
+SETTLE = 200
+CYCLE_LIMIT = 400_000
+
+
+def small_rules(count, id_space, ids, offset=0):
+    """``count`` rules whose source and destination prefixes are both small, renumbered."""
+    pairs = []
+    priority = 0
+    for name in BIG_SETS[offset:]:
+        generated = rulegen.generate(
+            name, id_space=id_space, first_priority=priority, catch_all=False
+        )
+        pairs += partition(generated, 4, balance=False)[0]
+        priority = generated[-1][0].priority + 1
+        if len(pairs) >= count:
+            return renumber(pairs[:count], ids)
+    raise ValueError(f"the sets hold fewer than {count} rules small in both addresses")
+
+
+@pyuvm.test()
+class RewriteTarget(SkBaseTest):
+    """Mixed IPv4 and IPv6 keys at seven in eight cycles while a large tree image is
+    rewritten through the image port and committed: every result arrives, in order,
+    exactly L cycles after its key."""
+
+    async def body(self):
+        control = Control(self.env)
+        self.env.watchdog.limit = CYCLE_LIMIT
+        await self.wait_init()
+        geometry = self.reference.geometry
+        rules = self.parameters["RULES"]
+        trees = self.parameters["TREES"]
+        assert trees == 4, "the target is set for four tree pipelines"
+        size = min(REWRITE_LIMIT, rules // 8)
+        bounds = {}
+        for pipeline in range(trees):
+            for region in (0, 1):
+                bounds[(pipeline, region)] = control.region_bounds(pipeline, region, 2)
+                await control.set_bounds(pipeline, region, bounds[(pipeline, region)])
+
+        # fixed trees take the low half of the rule IDs
+        half = rules // 2
+        base = rulegen.generate(BASE_SET, id_space=half)
+        old = small_rules(
+            size // 4, rules, range(half, half + size // 4), offset=len(BIG_SETS) // 2
+        )
+        new = small_rules(size, rules, range(half + size // 4, half + size // 4 + size))
+        groups = partition(base, FIXED_TREES)
+        for pipeline, group in enumerate(groups):
+            image = await control.load_tree(group, pipeline, 0, bounds[(pipeline, 0)])
+            await control.arm(PROFILE, pipeline, image.descriptor)
+        old_image = await control.load_tree(old, REWRITTEN, 0, bounds[(REWRITTEN, 0)])
+        await control.arm(PROFILE, REWRITTEN, old_image.descriptor)
+        await control.commit_ok(PROFILE, (1 << trees) - 1)
+        new_image = build_tree(
+            new, geometry.leaf_size, geometry, bounds[(REWRITTEN, 1)], region=1, pipeline=REWRITTEN
+        )
+        assert (
+            not new_image.unplaced
+        ), f"{len(new_image.unplaced)} of {size} rules left out of the rewritten tree"
+
+        keys = rulegen.hit_keys(base, 600, f"{self.seed}/base", PROFILE)
+        keys += rulegen.hit_keys(old, 400, f"{self.seed}/old", PROFILE)
+        keys += rulegen.hit_keys(new, 1200, f"{self.seed}/new", PROFILE)
+        keys += rulegen.random_keys(200, f"{self.seed}/random", PROFILE)
+        keys += rulegen.random_keys(100, f"{self.seed}/other", OTHER_PROFILE)
+        traffic = self.start_traffic(Pool(self.rng, keys).draw, chunk=64)
+        await wait_cycles(self.dut, SETTLE)
+
+        # the rewrite and its commit
+        count = len(self.env.image.bursts)
+        await write_image(self.env, new_image, OUTSTANDING)
+        start = first_offer(self.env.image.bursts[count])
+        await control.arm(PROFILE, REWRITTEN, new_image.descriptor)
+        record = await control.commit_ok(PROFILE, 1 << REWRITTEN)
+        check_commit_ack(record)
+        point = record.b_cycle
+        await wait_cycles(self.dut, 3 * LATENCY + SETTLE)
+        await traffic.stop()
+        await self.drain()
+
+        # every key has its result, in order and at exactly L
+        check_every_latency(self.env.scoreboard)
+        accepted = self.env.keys.monitor.accepted
+        received = self.env.results.monitor.received
+        drops = accepted - received
+        counted_keys = await control.counter(regs.COUNT_KEYS)
+        counted_results = await control.counter(regs.COUNT_RESULTS)
+        assert (counted_keys, counted_results) == (accepted, received), (
+            f"counters show {counted_keys} keys and {counted_results} results, the ports "
+            f"{accepted} and {received}"
+        )
+        cycles = self.env.keys.monitor.cycles
+        window = [cycle for cycle in cycles if start <= cycle <= point]
+        faults = full_rate_faults(cycles, start, point + SETTLE)
+        print(
+            f"rewrite_keys={len(window)} rewrite_cycles={point - start} drops={drops} "
+            f"latency={min(self.env.scoreboard.latencies)}",
+            flush=True,
+        )
+        assert drops == 0, f"{drops} keys without a result"
+        assert (
+            not faults
+        ), f"{len(faults)} windows of eight cycles without seven keys, first {faults[0]}"
+        assert switching_keys(
+            self.reference, self.env.scoreboard.accepted, point, LATENCY
+        ), "no key near the commit point saw the rewritten tree"
+        self.logger.info(
+            f"rewritten tree of {size} rules: {len(self.env.image.bursts) - count} bursts, "
+            f"{new_image.stats}"
+        )
+        coverage.require_bins("sk.key.family", ["ipv4", "ipv6"], self.coverage_start)
+        coverage.require_bins("sk.key.window", [7], self.coverage_start)
