@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who read only the requirements and the plan. A second reading of the plan
 added cases 10 to 13. Each row gives the failing case, its severity, the fix
-and the test or run that covers it. A test marked "not yet written" does not
-exist yet and is listed in the README's known issues.
+and the test or run that covers it. Tests are named as registered with make
+(``make test-NAME``). A test marked as not yet written, or as a known failure,
+is listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -25,15 +26,17 @@ exist yet and is listed in the README's known issues.
        point. New regions go ACTIVE there, and the flip, the spill load, the
        retirement and the epoch step reach the root stage exactly two cycles
        later.
-     - ``test_commit_point`` (keys at T-2, T-1, T, T+1), the root-sample
-       assertion in ``sk_root``, the pipeline protocol model.
+     - ``top_commit_point`` (keys at T-2, T-1, T and T+1), the ``front``
+       unit test, the pipeline protocol model.
    * - 2
      - A spill rule written through the image port waits behind a long image
        burst or a held write and misses its 64-cycle budget.
      - high
      - Spill entries are staged in control registers and loaded by one
        command into a FREE entry. The image port carries memory rows only.
-     - ``test_spill_live`` (not yet written).
+     - ``top_spill_live`` and ``top_spill_live_target`` (22 cycles from the
+       first staging write to the commit point, with the image port
+       streaming).
    * - 3
      - An image row accepted in the cycle a commit is evaluated lands in the
        region the commit has just made ACTIVE. A held write released as its
@@ -43,8 +46,9 @@ exist yet and is listed in the README's known issues.
      - Pending-row counts include an address handshake in the evaluation
        cycle. Descriptors, bounds and spill loads use the in-order control
        port. A landing row is asserted to be in a FREE region.
-     - ``test_image_commit_race`` and the landing assertion in
-       ``sk_update``, the message protocol model.
+     - ``top_image_commit_race``, ``top_commit_refusals`` (ROWS_PENDING),
+       ``top_last_free_region`` (held write released at drain), the landing
+       assertion in ``sk_update``, the message protocol model.
    * - 4
      - Bounds of a FREE region are moved over rows that an ACTIVE region
        uses, or two pipelines claim one range of the shared action memory.
@@ -52,16 +56,17 @@ exist yet and is listed in the README's known issues.
      - A bounds write that overlaps another region's range in the same
        memory is refused, and action ranges are checked across every
        pipeline.
-     - ``sk_update`` unit test of overlapping bounds; ``test_bounds_overlap``
-       at the top level (not yet written).
+     - ``top_bounds_overlap`` and ``top_bounds_refusal`` (a tree memory
+       within a pipeline and the action memory across two pipelines).
    * - 5
      - With one leaf per row, partly filled leaves need more rows than exist,
        and small configurations have no room for a shadow tree.
      - medium
      - Leaves are packed at slot granularity (first slot and count), and
        every column has its own row address, so a leaf reads row r or r + 1.
-     - ``sk_leaf`` unit test of leaves that cross a row; full-capacity
-       builder test (not yet written).
+     - ``leaf_8x8`` and ``leaf_4x64`` (leaves that cross a row);
+       ``sweep_t2_l8_r1k_s64_p64`` (1,024 rules, 64 profiles, an update).
+       A full-capacity test with a 4,096-rule shadow is not yet written.
    * - 6
      - A persistent single-bit error in a hot row fills the error log, and a
        later double-bit error loses its address.
@@ -69,14 +74,15 @@ exist yet and is listed in the README's known issues.
      - Uncorrectable errors have their own 8-entry log. Corrected errors are
        counted, the last address is kept with repeats suppressed, and the row
        is repaired. Uncorrectable reports win arbitration.
-     - ``test_ecc_hot_row`` (not yet written; the ECC unit is not built).
+     - ``top_ecc_hot_row`` (written, listed as a known failure until the
+       ECC unit is connected).
    * - 7
      - With 64 credits, long result back-pressure leaves so many results
        queued that later keys leave well after L.
      - medium
      - A key is admitted only while keys in flight plus results queued are at
        most L - 2, and the result queue holds 40.
-     - ``test_backpressure``.
+     - ``top_backpressure``.
    * - 8
      - Spill pending checks and ownership per bank let one profile's pending
        load refuse another's commit, and a stale shadow bit revives an entry
@@ -84,15 +90,16 @@ exist yet and is listed in the README's known issues.
      - medium
      - A load writes contents, owner and shadow bit at once and only into a
        FREE entry. Commits act only on entries owned by their profile.
-     - ``sk_spill`` unit test; ``test_spill_two_profiles`` (not yet written).
+     - ``spill_default``, ``top_spill_two_profiles`` and
+       ``top_spill_ownership``.
    * - 9
      - The statistics read-modify-write was thought to need a second port
        that ASAP7 lacks.
      - none
      - ASAP7 has 1R1W register-file tiles, and the statistics memory uses
        them.
-     - ``test_stats_back_to_back`` and the forwarding proof (not yet
-       written; the statistics unit is not built).
+     - ``top_stats_back_to_back`` (written, listed as a known failure until
+       the statistics unit is connected) and the forwarding proof.
    * - 10
      - A disarm or a descriptor write executed the cycle after a commit
        point changes the version that the commit is still installing, or
@@ -102,15 +109,16 @@ exist yet and is listed in the README's known issues.
        root stage. The commit's spill bits, select values and default action
        are captured at the commit point, and descriptor writes choose their
        bank from the select value as of the last commit point.
-     - ``test_commit_then_write`` (not yet written), the pipeline protocol
-       model.
+     - ``top_commit_then_write`` and ``top_commit_then_disarm``, the
+       pipeline protocol model.
    * - 11
      - A spill patch with the same priority and rule ID as a tree rule ties
        with it, and the winner is undefined.
      - medium
      - A spill entry wins over a tree rule with equal priority and rule ID.
        The merge and the reference model both apply this.
-     - ``sk_merge`` unit test; ``test_spill_patch`` (not yet written).
+     - ``front`` unit test (merge rules), ``top_spill_patch`` and
+       ``top_spill_tie``.
    * - 12
      - The default action is outside the commit, so keys accepted around a
        change of policy get a default from another version.
@@ -118,15 +126,17 @@ exist yet and is listed in the README's known issues.
      - Each profile has a staged and a current default action. A commit of
        the profile makes the staged one current, and the value is sampled
        with the key at the root stage.
-     - ``test_default_action_commit`` (not yet written), the pipeline
-       protocol model.
+     - ``top_default_action_commit`` and ``top_default_action_window``, the
+       pipeline protocol model.
    * - 13
      - An image write to the region just retired, presented in the cycle
        after the commit point, is refused instead of held.
      - medium
      - A retired region is treated as DRAINING from the commit point, and
        its drain starts two cycles later.
-     - ``sk_update`` unit test; ``test_image_commit_race``.
+     - ``top_retired_region_write`` (a write offered one cycle after the
+       commit point is held and then accepted) and the ``update`` unit
+       tests.
 
 Not adopted: a check of every level's read address against the key's region
 bounds. A malformed image can only misroute its own keys, and it cannot write
