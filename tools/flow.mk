@@ -14,7 +14,7 @@ elab-%:
 
 # synthesis at the slow corner, with the macro libraries last
 SYNTH_RUN ?= default
-SYNTH_SDC ?= syn/sk_acl.sdc
+SYNTH_SDC ?= syn/sk_acl_top.sdc
 SYNTH_THREADS ?= 4
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS = $(foreach kind,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_LIB)/asap7sc7p5t_$(kind)_RVT_SS_nldm_*.lib.gz)) \
@@ -36,4 +36,7 @@ synth:
 	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(SYNTH_THREADS) \
 	  gatesyn tools/synth.tcl > $(BUILD)/synth/$(SYNTH_RUN)/synth.log 2>&1 \
 	  || { tail -20 $(BUILD)/synth/$(SYNTH_RUN)/synth.log; exit 1; }
-	@cat $(BUILD)/synth/$(SYNTH_RUN)/wns.rpt $(BUILD)/synth/$(SYNTH_RUN)/area.rpt
+	@cat $(BUILD)/synth/$(SYNTH_RUN)/summary.rpt
+	@grep -h '^Note: \[FLOW-04[02]\]' $(BUILD)/synth/$(SYNTH_RUN)/synth.log | sed -e 's/^Note: /layout estimate: /'
+	@awk '/^worst slack/ { found = 1; late = ($$3 < 0) } END { exit (!found || late) }' \
+	  $(BUILD)/synth/$(SYNTH_RUN)/summary.rpt || { echo "synth: setup timing is not met"; exit 1; }

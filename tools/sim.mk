@@ -27,12 +27,15 @@ cocotb_env = COCOTB_TEST_MODULES=$($(1)_MODULE) \
 # makes a failed assertion or $error show in the exit code
 POPPY_FLAGS ?= --error-exit 1 --threads 1 --build-threads $(SIM_THREADS)
 
+# build.rc tells a design that does not build from a test that fails: poppy
+# writes "refused" as its status when it does not start the run
 define cocotb_run_poppy
 cd $(BUILD)/$(1) && $(cocotb_env) timeout $(TEST_TIMEOUT) \
-	  poppy sim $(POPPY_FLAGS) --timescale 1ns/1ps \
+	  poppy sim $(POPPY_FLAGS) --status sim.status --timescale 1ns/1ps \
 	  -vpi "$$($(COCOTB_CONFIG) --lib-name-path vpi icarus)" \
 	  $(call sim_sources,$($(1)_FILES)) --top $($(1)_TOP) $(call sim_params,$(1)) \
-	  $($(1)_SIM_FLAGS) > sim.log 2>&1; echo $$? > sim.rc
+	  $($(1)_SIM_FLAGS) > sim.log 2>&1; echo $$? > sim.rc; \
+	  if [ -s sim.status ] && ! grep -q '^refused' sim.status; then echo 0; else echo 1; fi > build.rc
 endef
 
 VERILATOR_FLAGS ?= -Wno-fatal --assert -j $(SIM_THREADS)
@@ -45,8 +48,9 @@ cd $(BUILD)/$(1) && timeout $(TEST_TIMEOUT) verilator --cc --exe --build \
 	  --top-module $($(1)_TOP) $(call sim_params,$(1)) \
 	  -LDFLAGS "-Wl,-rpath,$$($(COCOTB_CONFIG) --lib-dir) -L$$($(COCOTB_CONFIG) --lib-dir) -lcocotbvpi_verilator" \
 	  $(call sim_sources,$($(1)_FILES)) "$$($(COCOTB_CONFIG) --share)/lib/verilator/verilator.cpp" \
-	  > build.log 2>&1 \
-	  && $(cocotb_env) timeout $(TEST_TIMEOUT) obj/Vtop > sim.log 2>&1; echo $$? > sim.rc
+	  > build.log 2>&1; echo $$? > build.rc; \
+	  if [ "$$(cat build.rc)" = 0 ]; then $(cocotb_env) timeout $(TEST_TIMEOUT) obj/Vtop > sim.log 2>&1; \
+	  echo $$? > sim.rc; else echo 1 > sim.rc; fi
 endef
 
 # $(eval $(call cocotb_test,NAME)) registers NAME; its NAME_TOP, NAME_MODULE,
@@ -60,3 +64,6 @@ test-$(1): $$(VENV_STAMP)
 	@$$(call cocotb_run_$$(SIM),$(1))
 	@$$(PYTHON) dv/scripts/check_results.py --name $(1) --dir $$(BUILD)/$(1)
 endef
+
+# random start state of one module, as a per-test simulator flag
+SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module $(1)

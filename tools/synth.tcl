@@ -2,6 +2,7 @@
 
 set out $::env(SYNTH_OUT)
 file mkdir $out
+set started [clock seconds]
 
 foreach lib $::env(SYNTH_LIBS) {
   read_liberty -dont_use $::env(SYNTH_DONT_USE) $lib
@@ -17,11 +18,8 @@ set_thread_count $::env(SYNTH_THREADS)
 read_sdc $::env(SYNTH_SDC)
 
 synthesize -stages $out/stages
-
 write_netlist $out/$::env(SYNTH_TOP).v
-report_checks -path_count 20 > $out/timing.rpt
-report_wns > $out/wns.rpt
-report_tns > $out/tns.rpt
-report_cell_usage > $out/cells.rpt
-report_design_area > $out/area.rpt
-report_memories > $out/memories.rpt
+report_estimate -path_count 2 > $out/estimate.rpt
+
+set synth_seconds [expr {[clock seconds] - $started}]
+source [file join [file dirname [info script]] synth_reports.tcl]
