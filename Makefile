@@ -9,7 +9,7 @@ MACRO_LIST := rtl/sk_macros.f
 CONFIGS := $(wildcard rtl/cfg/*.cfg)
 TOP := sk_acl_top
 
-.PHONY: all lint test elab model synth clean venv
+.PHONY: all lint test elab model synth mutants mutants-draw clean venv
 all: lint test elab
 
 # python environment for the testbench
@@ -67,7 +67,7 @@ include tools/sim.mk
 include tools/flow.mk
 include $(sort $(wildcard dv/unit/*/test.mk))
 include dv/model/test.mk
-include dv/tests.mk
+include $(sort $(wildcard dv/tests*.mk))
 
 RUN_TESTS ?= $(TESTS)
 KNOWN_FAILURES ?= dv/known_failures.txt
@@ -77,6 +77,18 @@ test: $(VENV_STAMP)
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(RUN_TESTS)) || true
 	@$(PYTHON) dv/scripts/test_summary.py --build $(BUILD) --known $(KNOWN_FAILURES) \
 	  --registered "$(TESTS)" $(RUN_TESTS)
+
+# mutation testing: faults drawn into dv/mutants/mutants.csv, each run on a copy
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 180
+MUTANT_DRAW ?= 30
+
+mutants: $(VENV_STAMP)
+	@$(PYTHON) dv/mutants/run.py --venv $(VENV) --registered "$(TESTS)" \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --build $(BUILD)/mutants $(MUTANTS)
+
+mutants-draw:
+	@$(HOST_PYTHON) dv/mutants/draw.py --registered "$(TESTS)" --count $(MUTANT_DRAW)
 
 # protocol models
 model:

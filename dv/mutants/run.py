@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+MAX_WAIVERS = 2
+COPY_SKIP = {".git", "build", "__pycache__"}
+
+
+def read_table(path: Path) -> list[dict[str, str]]:
+    rows = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(rows))
+
+
+def read_joined(path: Path) -> set[str]:
+    units = set()
+    for raw in path.read_text().splitlines():
+        words = raw.split("#")[0].split()
+        units.update(words[:1])
+    return units
+
+
+def copy_repository(root: Path, target: Path) -> None:
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for entry in root.iterdir():
+        if entry.name in COPY_SKIP:
+            continue
+        if entry.is_dir():
+            shutil.copytree(entry, target / entry.name, ignore=shutil.ignore_patterns(*COPY_SKIP))
+        else:
+            shutil.copy2(entry, target / entry.name)
+
+
+# write the faulty line into the copy; returns an error, or '' on success
+def apply_fault(copy: Path, row: dict[str, str]) -> str:
+    path = copy / row["file"]
+    if not path.is_file():
+        return f"{row['file']} is gone"
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return f"line {number} of {row['file']} is gone ({len(matches)} lines hold its text)"
+        number = matches[0]
+    text = lines[number - 1]
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return ""
+
+
+# run one registered test in a copy: ('passed'|'failed'|'not-run', detail)
+def run_test(copy: Path, test: str, args: argparse.Namespace) -> tuple[str, str]:
+    command = [
+        "make", "-C", str(copy), "--no-print-directory", f"VENV={args.venv}",
+        f"TEST_TIMEOUT={args.timeout}", f"test-{test}",
+    ]
+    log = copy / f"make-{test}.log"
+    with log.open("w") as out:
+        subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, check=False)
+    run_dir = copy / "build" / test
+    try:
+        built = int((run_dir / "build.rc").read_text().split()[0]) == 0
+    except (OSError, ValueError, IndexError):
+        return "not-run", f"{test}: no build result, see {log}"
+    if not built:
+        return "not-run", f"{test}: the design does not build, see {run_dir / 'sim.log'}"
+    try:
+        verdict, _, summary = (run_dir / "status").read_text().strip().partition(" ")
+    except OSError:
+        return "not-run", f"{test}: no test status, see {log}"
+    return ("passed" if verdict == "passed" else "failed"), f"{test}: {summary}"
+
+
+# apply one fault and run its tests until one fails
+def run_mutant(row: dict[str, str], root: Path, args: argparse.Namespace) -> tuple[str, str, float]:
+    started = time.monotonic()
+    copy = args.build / row["id"]
+    copy_repository(root, copy)
+    error = apply_fault(copy, row)
+    if error:
+        return "not-run", error, time.monotonic() - started
+    details = []
+    for test in row["test"].split():
+        verdict, detail = run_test(copy, test, args)
+        details.append(detail)
+        if verdict == "not-run":
+            return "not-run", detail, time.monotonic() - started
+        if verdict == "failed":
+            shutil.rmtree(copy)
+            return "killed", detail, time.monotonic() - started
+    return "survived", "; ".join(details), time.monotonic() - started
+
+
+def run_baseline(test: str, root: Path, args: argparse.Namespace) -> tuple[str, str]:
+    copy = args.build / f"base-{test}"
+    copy_repository(root, copy)
+    verdict, detail = run_test(copy, test, args)
+    if verdict == "passed":
+        shutil.rmtree(copy)
+    return verdict, detail
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description="run the mutants of the joined units")
+    parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.csv"))
+    parser.add_argument("--joined", type=Path, default=Path("dv/mutants/joined.txt"))
+    parser.add_argument("--build", type=Path, default=Path("build/mutants"))
+    parser.add_argument("--venv", type=Path, required=True)
+    parser.add_argument("--registered", required=True, help="names of the registered tests")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=180, help="seconds for one test")
+    parser.add_argument("ids", nargs="*", help="rows to run (default: every row of a joined unit)")
+    args = parser.parse_args()
+
+    root = Path.cwd()
+    args.build = args.build.resolve()
+    args.venv = args.venv.resolve()
+    if not (args.venv / "bin" / "python").is_file():
+        raise SystemExit(f"no python environment in {args.venv}")
+    table = read_table(args.table)
+    joined = read_joined(args.joined)
+    registered = set(args.registered.split())
+
+    problems = []
+    ids = [row["id"] for row in table]
+    if len(set(ids)) != len(ids):
+        problems.append("the table repeats an id")
+    waived = [row for row in table if row["waiver"].strip()]
+    if len(waived) > MAX_WAIVERS:
+        problems.append(f"{len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+
+    if args.ids:
+        rows = [row for row in table if row["id"] in args.ids]
+        missing = set(args.ids) - {row["id"] for row in rows}
+        problems += [f"no row {name}" for name in sorted(missing)]
+    else:
+        rows = [row for row in table if row["unit"] in joined]
+    for row in rows:
+        unknown = [test for test in row["test"].split() if test not in registered]
+        if unknown or not row["test"].split():
+            problems.append(f"{row['id']} names no registered test ({' '.join(unknown)})")
+    for problem in problems:
+        print(f"FAILED {problem}")
+    if problems:
+        return 1
+    if not rows:
+        print("FAILED no row of a joined unit to run")
+        return 1
+
+    args.build.mkdir(parents=True, exist_ok=True)
+    print(f"{len(rows)} mutants of {', '.join(sorted({r['unit'] for r in rows}))}, "
+          f"{args.jobs} at a time")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run_mutant(r, root, args), rows))
+
+    # a kill counts only if the test passes without the fault
+    killers = sorted({detail.split(":")[0] for result, detail, _ in results if result == "killed"})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baseline = dict(zip(killers, pool.map(lambda t: run_baseline(t, root, args), killers)))
+    for index, (result, detail, seconds) in enumerate(results):
+        test = detail.split(":")[0]
+        if result == "killed" and baseline[test][0] != "passed":
+            results[index] = ("not-run", f"{test} fails without the fault ({baseline[test][1]})",
+                              seconds)
+
+    counts = {"killed": 0, "survived": 0, "waived": 0, "not-run": 0}
+    failed = False
+    report = args.build / "results.csv"
+    with report.open("w", newline="") as out:
+        writer = csv.writer(out, lineterminator="\n")
+        writer.writerow(["id", "unit", "file", "line", "kind", "result", "seconds", "detail"])
+        for row, (result, detail, seconds) in zip(rows, results):
+            if result == "survived" and row["waiver"].strip():
+                result = "waived"
+            counts[result] += 1
+            label = {"killed": "KILLED", "survived": "SURVIVED", "waived": "WAIVED",
+                     "not-run": "NOT-RUN"}[result]
+            print(f"{label:8s} {row['id']} {row['file']}:{row['line']} ({row['kind']}) "
+                  f"{row['old']!r} -> {row['new']!r}: {detail}")
+            if result == "waived":
+                print(f"         waiver: {row['waiver']}")
+            failed |= result in ("survived", "not-run")
+            writer.writerow([row["id"], row["unit"], row["file"], row["line"], row["kind"], result,
+                             f"{seconds:.0f}", detail])
+    print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['waived']} waived, "
+          f"{counts['not-run']} not run (results in {report})")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    os.environ.pop("MAKEFLAGS", None)
+    sys.exit(main())
