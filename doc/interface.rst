@@ -640,8 +640,8 @@ every region is FREE.
 
 A region becomes ACTIVE at the commit point T of the commit that makes it
 current, so an image address presented in cycle T or later is refused. The
-region it replaces stays ACTIVE in cycle T and is DRAINING from cycle T + 1, so
-an image address for it is held from T + 1 on. It becomes FREE once every key
+region it replaces is DRAINING from cycle T, so an image address for it is held
+from T on. It becomes FREE once every key
 accepted before the commit point has passed its last memory read, no earlier
 than cycle T + 3 and no later than cycle T + 35. A testbench must not rely on
 the exact cycle within that window.
@@ -710,8 +710,8 @@ The precedence is the order of the table rows. A refused commit increments the
 refused-commit counter, records its code in ``COMMIT_STATUS`` and sets
 ``INT_STATUS.COMMIT_REFUSED``.
 
-On success the named regions become ACTIVE at T and the regions of the masked
-trees' previous descriptors become DRAINING at T + 1. A descriptor that names the
+On success the named regions become ACTIVE and the regions of the masked
+trees' previous descriptors become DRAINING, both at T. A descriptor that names the
 region already current for that tree keeps it ACTIVE. A masked tree whose new
 descriptor has its valid bit clear stops matching, and its previous region is
 retired. The armed state of the masked trees is cleared. A commit with a clear
@@ -1094,8 +1094,8 @@ Concurrent requests
        and is accepted if it passes.
    * - An image write to a region retired by a commit, in the cycle after the
        commit point or later
-     - Held, as for any DRAINING region. In the commit point's own cycle the
-       region is still ACTIVE and the write is refused.
+     - Held, as for any DRAINING region. This holds from the commit point's
+       own cycle on.
    * - A held image write and a commit naming its region, in the cycle in
        which the region turns FREE
      - The write is accepted and the commit is refused with ROWS_PENDING.

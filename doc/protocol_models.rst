@@ -358,10 +358,15 @@ These rules were settled while writing the models.
    armed and spill bits as registered at the start of c. The one exception is
    the pending-row check of a commit, which also counts an image address
    handshake of cycle T.
-#. An image address handshake in cycle T to the region that the commit at T
-   retires is refused, because the region is still ACTIVE in T. From T + 1 it
-   is held. Holding it in T too would need a path from the commit decision to
-   ``o_img_awready`` in the same cycle.
+#. In the models an image address handshake in cycle T to the region that the
+   commit at T retires is refused, because the region is still ACTIVE in T,
+   and it is held from T + 1. The design evaluates a commit one cycle before
+   its commit point and registers the new region states at the end of that
+   cycle, so in cycle T the new region already refuses writes and the retired
+   one already holds them. Its pending-row check counts a handshake in the
+   evaluation cycle, which is the last cycle in which the new region accepts
+   one. The models' rule is the weaker of the two and its properties hold for
+   both.
 #. A held image write is checked again in every cycle and accepted in the
    first cycle in which its region reads FREE. A commit naming that region in
    the same cycle is refused with ROWS_PENDING.
