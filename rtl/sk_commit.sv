@@ -1,0 +1,178 @@
+module sk_commit
+  import sk_pkg::*;
+#(
+    parameter int PROFILES = 16,
+    parameter int TREES = 4,
+    parameter int REGIONS = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input commit_req_t i_commit_req,
+    output logic [PROFILE_W-1:0] o_query_profile,
+    input desc_state_t i_query_state[MAX_TREES],
+
+    input region_state_e i_state[TREES][REGIONS],
+    input logic [TREES-1:0][REGIONS-1:0] i_pending,
+    output logic o_evaluate,
+
+    output logic [TREES-1:0] o_activate,
+    output logic [REGION_W-1:0] o_activate_region[TREES],
+    output logic [TREES-1:0] o_retire,
+    output logic [REGION_W-1:0] o_retire_region[TREES],
+
+    output commit_rsp_t o_commit_rsp,
+    output commit_evt_t o_commit_point,
+    output commit_evt_t o_commit_apply,
+    output logic [EPOCH_W-1:0] o_epoch
+);
+
+  localparam logic [MAX_TREES-1:0] TREE_BITS = MAX_TREES'((1 << TREES) - 1);
+
+  commit_req_t request_r;
+  commit_req_t evaluate_r;
+  logic bad_profile_r;
+  logic bad_mask_r;
+  desc_state_t query_r[TREES];
+  commit_rsp_t response_r;
+  commit_evt_t point_r;
+  commit_evt_t apply_r;
+  logic [EPOCH_W-1:0] epoch_r;
+  logic busy;
+
+  commit_code_e code;
+  logic success;
+
+  // descriptor states of the profile, sampled one cycle after the request
+  assign o_query_profile = request_r.profile;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_r <= '0;
+      evaluate_r <= '0;
+      bad_profile_r <= 1'b0;
+      bad_mask_r <= 1'b0;
+      for (int t = 0; t < TREES; t++) begin
+        query_r[t] <= '0;
+      end
+    end else begin
+      request_r <= i_commit_req;
+      evaluate_r <= request_r;
+      bad_profile_r <= {1'b0, request_r.profile} >= (PROFILE_W + 1)'(PROFILES);
+      bad_mask_r <= (request_r.tree_mask & ~TREE_BITS) != '0 ||
+          (request_r.tree_mask == '0 && !request_r.spill);
+      for (int t = 0; t < TREES; t++) begin
+        query_r[t] <= i_query_state[t];
+      end
+    end
+  end
+
+  // evaluation against the region table of this cycle
+  always_comb begin
+    logic not_armed;
+    logic region_busy;
+    logic pending;
+    not_armed = 1'b0;
+    region_busy = 1'b0;
+    pending = 1'b0;
+    for (int t = 0; t < TREES; t++) begin
+      if (evaluate_r.tree_mask[t]) begin
+        if (!query_r[t].armed) begin
+          not_armed = 1'b1;
+        end
+        if (query_r[t].shadow_valid) begin
+          if ({1'b0, query_r[t].shadow_region} >= (REGION_W + 1)'(REGIONS)) begin
+            region_busy = 1'b1;
+          end
+          // the tree's own current region may be named again and stays active
+          for (int r = 0; r < REGIONS; r++) begin
+            if (query_r[t].shadow_region == REGION_W'(r)) begin
+              if (i_state[t][r] != REGION_FREE && !(query_r[t].active_valid &&
+                  query_r[t].active_region == query_r[t].shadow_region)) begin
+                region_busy = 1'b1;
+              end
+              if (i_pending[t][r]) begin
+                pending = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    if (bad_profile_r) begin
+      code = COMMIT_BAD_PROFILE;
+    end else if (bad_mask_r) begin
+      code = COMMIT_BAD_MASK;
+    end else if (not_armed) begin
+      code = COMMIT_NOT_ARMED;
+    end else if (region_busy) begin
+      code = COMMIT_REGION_BUSY;
+    end else if (pending) begin
+      code = COMMIT_ROWS_PENDING;
+    end else begin
+      code = COMMIT_OK;
+    end
+    success = evaluate_r.valid && code == COMMIT_OK;
+  end
+
+  assign o_evaluate = evaluate_r.valid;
+
+  always_comb begin
+    for (int t = 0; t < TREES; t++) begin
+      o_activate[t] = success && evaluate_r.tree_mask[t] && query_r[t].shadow_valid;
+      o_activate_region[t] = query_r[t].shadow_region;
+      o_retire[t] = success && evaluate_r.tree_mask[t] && query_r[t].active_valid;
+      o_retire_region[t] = query_r[t].active_region;
+    end
+  end
+
+  // commit point in the cycle after the evaluation, apply one cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      response_r <= '0;
+      point_r <= '0;
+      apply_r <= '0;
+      epoch_r <= '0;
+    end else begin
+      response_r.valid <= evaluate_r.valid;
+      response_r.code <= code;
+      point_r.valid <= success;
+      point_r.profile <= evaluate_r.profile;
+      point_r.tree_mask <= evaluate_r.tree_mask;
+      point_r.spill <= evaluate_r.spill;
+      point_r.epoch <= epoch_r + EPOCH_W'(1);
+      apply_r <= point_r;
+      if (success) begin
+        epoch_r <= epoch_r + EPOCH_W'(1);
+      end
+    end
+  end
+
+  assign o_commit_rsp = response_r;
+  assign o_commit_point = point_r;
+  assign o_commit_apply = apply_r;
+  assign o_epoch = epoch_r;
+  assign busy = request_r.valid || evaluate_r.valid || response_r.valid || apply_r.valid;
+
+  logic unused_query;
+  always_comb begin
+    unused_query = 1'b0;
+    for (int t = TREES; t < MAX_TREES; t++) begin
+      unused_query = unused_query ^ (^i_query_state[t]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_req.valid |-> !busy);
+
+  a_point_with_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      point_r.valid |-> response_r.valid && response_r.code == COMMIT_OK);
+
+  a_response_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) response_r.valid |=> !response_r.valid);
+`endif
+
+endmodule

@@ -1,0 +1,680 @@
+module sk_img_write
+  import sk_pkg::*;
+#(
+    parameter int TREES = 4,
+    parameter int LEAF_SIZE = 8,
+    parameter int REGIONS = 32,
+    parameter int TAG_W = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    input logic [IMG_ID_W-1:0] i_img_awid,
+    input logic [IMG_ADDR_W-1:0] i_img_awaddr,
+    input logic [7:0] i_img_awlen,
+    input logic [2:0] i_img_awsize,
+    input logic [1:0] i_img_awburst,
+    input logic i_img_awlock,
+    input logic [3:0] i_img_awcache,
+    input logic [2:0] i_img_awprot,
+    input logic [3:0] i_img_awqos,
+    input logic i_img_awvalid,
+    output logic o_img_awready,
+
+    input logic [IMG_DATA_W-1:0] i_img_wdata,
+    input logic [IMG_DATA_W/8-1:0] i_img_wstrb,
+    input logic i_img_wlast,
+    input logic i_img_wvalid,
+    output logic o_img_wready,
+
+    output logic [IMG_ID_W-1:0] o_img_bid,
+    output logic [1:0] o_img_bresp,
+    output logic o_img_bvalid,
+    input logic i_img_bready,
+
+    input logic [IMG_ID_W-1:0] i_img_arid,
+    input logic [IMG_ADDR_W-1:0] i_img_araddr,
+    input logic [7:0] i_img_arlen,
+    input logic [2:0] i_img_arsize,
+    input logic [1:0] i_img_arburst,
+    input logic i_img_arlock,
+    input logic [3:0] i_img_arcache,
+    input logic [2:0] i_img_arprot,
+    input logic [3:0] i_img_arqos,
+    input logic i_img_arvalid,
+    output logic o_img_arready,
+
+    output logic [IMG_ID_W-1:0] o_img_rid,
+    output logic [IMG_DATA_W-1:0] o_img_rdata,
+    output logic [1:0] o_img_rresp,
+    output logic o_img_rlast,
+    output logic o_img_rvalid,
+    input logic i_img_rready,
+
+    input region_state_e i_state[TREES][REGIONS],
+    output logic [TREE_W-1:0] o_lookup_pipeline,
+    output logic [REGION_W-1:0] o_lookup_region,
+    output mem_e o_lookup_mem,
+    input bounds_t i_lookup_bounds,
+    input logic i_lookup_valid,
+    input logic i_commit_evaluate,
+    output logic [TREES-1:0][REGIONS-1:0] o_pending,
+
+    output logic o_beat_valid,
+    output logic o_beat_action,
+    output logic [MAX_TREES-1:0][TREE_MEMS-1:0] o_beat_select,
+    output logic [1:0] o_beat_index,
+    output logic o_beat_last,
+    output logic o_beat_keep,
+    output logic [ROW_W-1:0] o_beat_row,
+    output logic [TAG_W-1:0] o_beat_tag,
+    output logic [IMG_DATA_W-1:0] o_beat_data,
+
+    input logic [MAX_TREES-1:0][TREE_MEMS-1:0] i_busy,
+    input logic i_action_busy,
+    input logic [MAX_TREES-1:0][TREE_MEMS-1:0] i_landed,
+    input logic [TAG_W-1:0] i_landed_tag[MAX_TREES][TREE_MEMS],
+    input logic i_action_landed,
+    input logic [TAG_W-1:0] i_action_landed_tag,
+
+    input logic [TREE_W-1:0] i_region_pipeline,
+    input logic [REGION_W-1:0] i_region_index,
+    output logic [15:0] o_region_pending,
+
+    output logic o_image_error,
+    output logic o_idle
+);
+
+  localparam int BURSTS = 1 << TAG_W;
+  localparam int LEAF_LOG = $clog2(LEAF_SIZE);
+  localparam int INDEX_W = IMG_OFFSET_W - 4;
+  localparam int FIRST_W = ROW_W + 3;
+  localparam int COUNT_W = 9;
+  localparam logic [2:0] BEAT_SIZE = 3'($clog2(IMG_BEAT_BYTES));
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  function automatic logic four_beat(mem_e mem);
+    return mem inside {[MEM_SPLIT0 : MEM_LEAF]};
+  endfunction
+
+  // address peek: the burst is checked before AWREADY is raised
+  logic peek_valid_r;
+  logic [IMG_ID_W-1:0] peek_id_r;
+  logic [IMG_ADDR_W-1:0] peek_addr_r;
+  logic [7:0] peek_len_r;
+  logic [2:0] peek_size_r;
+  logic [1:0] peek_burst_r;
+
+  logic look_valid_r;
+  bounds_t look_bounds_r;
+  logic [INDEX_W:0] look_first_row_r;
+  logic [INDEX_W:0] look_last_row_r;
+
+  logic go_r;
+  logic [1:0] go_resp_r;
+  logic [COUNT_W-1:0] go_rows_r;
+  logic [FIRST_W-1:0] go_first_r;
+
+  mem_e peek_mem;
+  logic [TREE_W-1:0] peek_pipeline;
+  logic [REGION_W-1:0] peek_region;
+  logic [IMG_OFFSET_W-1:0] peek_offset;
+  logic peek_four;
+  logic peek_unmapped;
+  region_state_e peek_state;
+  logic peek_held;
+  logic [COUNT_W-1:0] peek_rows;
+  logic [INDEX_W-1:0] peek_first;
+  logic [INDEX_W:0] peek_last;
+  logic [INDEX_W:0] first_row;
+  logic [INDEX_W:0] last_row;
+  logic peek_malformed;
+  logic peek_in_bounds;
+  logic [1:0] peek_resp;
+  logic decide;
+  logic aw_handshake;
+  logic aw_accept;
+  logic table_room;
+
+  assign peek_mem = mem_e'(peek_addr_r[IMG_TARGET_LSB+:4]);
+  assign peek_pipeline = peek_addr_r[IMG_PIPE_LSB+:TREE_W];
+  assign peek_region = peek_addr_r[IMG_REGION_LSB+:REGION_W];
+  assign peek_offset = peek_addr_r[IMG_OFFSET_W-1:0];
+  assign peek_four = four_beat(peek_mem);
+  assign peek_unmapped = {1'b0, peek_mem} > {1'b0, MEM_ACTION} ||
+      {1'b0, peek_pipeline} >= (TREE_W + 1)'(TREES) ||
+      {1'b0, peek_region} >= (REGION_W + 1)'(REGIONS);
+
+  always_comb begin
+    peek_state = REGION_FREE;
+    for (int p = 0; p < TREES; p++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        if (peek_pipeline == TREE_W'(p) && peek_region == REGION_W'(r)) begin
+          peek_state = i_state[p][r];
+        end
+      end
+    end
+  end
+
+  // row range of the burst, in slots for the leaf
+  always_comb begin
+    peek_rows = peek_four ? COUNT_W'(({1'b0, peek_len_r} + 9'd1) >> 2) :
+        COUNT_W'({1'b0, peek_len_r} + 9'd1);
+    peek_first = peek_four ? INDEX_W'(peek_offset >> 6) : INDEX_W'(peek_offset >> 4);
+    peek_last = {1'b0, peek_first} + (INDEX_W + 1)'(peek_four ? {2'b00, peek_len_r[7:2]} :
+        peek_len_r);
+    first_row = {1'b0, peek_first};
+    last_row = peek_last;
+    if (peek_mem == MEM_LEAF) begin
+      first_row = first_row >> LEAF_LOG;
+      last_row  = last_row >> LEAF_LOG;
+    end
+    peek_malformed = peek_size_r != BEAT_SIZE || peek_burst_r != BURST_INCR ||
+        (peek_four ? (peek_offset[5:0] != '0 || peek_len_r[1:0] != 2'b11) :
+        peek_offset[3:0] != '0);
+    peek_in_bounds = look_first_row_r >= (INDEX_W + 1)'(look_bounds_r.first) &&
+        look_last_row_r <= (INDEX_W + 1)'(look_bounds_r.last);
+    peek_held = !peek_unmapped && !peek_malformed &&
+        peek_state inside {REGION_DRAINING, REGION_RETIRING};
+    if (peek_unmapped) begin
+      peek_resp = RESP_DECERR;
+    end else if (peek_state == REGION_ACTIVE || peek_malformed || !peek_in_bounds) begin
+      peek_resp = RESP_SLVERR;
+    end else begin
+      peek_resp = RESP_OKAY;
+    end
+  end
+
+  assign o_lookup_pipeline = peek_pipeline;
+  assign o_lookup_region = peek_region;
+  assign o_lookup_mem = peek_mem;
+
+  // bounds are looked up a cycle ahead of the decision, never while a bounds write is in flight
+  // a commit evaluated in the decision cycle would leave the state stale, so the decision waits
+  assign decide = look_valid_r && !go_r && !peek_held && !i_commit_evaluate && table_room;
+  assign aw_handshake = go_r && i_img_awvalid;
+  assign aw_accept = aw_handshake && go_resp_r == RESP_OKAY;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peek_valid_r <= 1'b0;
+      look_valid_r <= 1'b0;
+      go_r <= 1'b0;
+    end else begin
+      look_valid_r <= peek_valid_r && !go_r && i_lookup_valid;
+      if (aw_handshake) begin
+        peek_valid_r <= 1'b0;
+      end else if (!peek_valid_r && i_img_awvalid && i_init_done) begin
+        peek_valid_r <= 1'b1;
+      end
+      go_r <= go_r ? !aw_handshake : decide;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peek_id_r <= '0;
+      peek_addr_r <= '0;
+      peek_len_r <= '0;
+      peek_size_r <= '0;
+      peek_burst_r <= '0;
+      look_bounds_r <= '0;
+      look_first_row_r <= '0;
+      look_last_row_r <= '0;
+      go_resp_r <= RESP_OKAY;
+      go_rows_r <= '0;
+      go_first_r <= '0;
+    end else begin
+      look_bounds_r <= i_lookup_bounds;
+      look_first_row_r <= first_row;
+      look_last_row_r <= last_row;
+      if (!peek_valid_r) begin
+        peek_id_r <= i_img_awid;
+        peek_addr_r <= i_img_awaddr;
+        peek_len_r <= i_img_awlen;
+        peek_size_r <= i_img_awsize;
+        peek_burst_r <= i_img_awburst;
+      end
+      if (decide) begin
+        go_resp_r  <= peek_resp;
+        go_rows_r  <= peek_rows;
+        go_first_r <= FIRST_W'(peek_first);
+      end
+    end
+  end
+
+  assign o_img_awready = i_rst_n && go_r;
+
+  // bursts in address order, until their response is taken
+  logic [BURSTS-1:0] entry_valid_r;
+  logic [BURSTS-1:0] entry_done_r;
+  logic [BURSTS-1:0] entry_strobe_error_r;
+  logic [IMG_ID_W-1:0] entry_id_r[BURSTS];
+  logic [1:0] entry_resp_r[BURSTS];
+  mem_e entry_mem_r[BURSTS];
+  logic [TREE_W-1:0] entry_pipeline_r[BURSTS];
+  logic [REGION_W-1:0] entry_region_r[BURSTS];
+  logic [FIRST_W-1:0] entry_first_r[BURSTS];
+  logic [7:0] entry_len_r[BURSTS];
+  logic [COUNT_W-1:0] entry_remaining_r[BURSTS];
+
+  logic [TAG_W-1:0] allocate_ptr_r;
+  logic [TAG_W-1:0] write_ptr_r;
+  logic [TAG_W-1:0] response_ptr_r;
+
+  assign table_room = !entry_valid_r[allocate_ptr_r];
+
+  // write data, one burst at a time in address order
+  // the current row's memory is kept as a one-hot select, so WREADY starts at registers
+  logic w_loaded_r;
+  logic w_refused_r;
+  logic w_action_r;
+  logic w_four_r;
+  mem_e w_mem_r;
+  logic [TREE_W-1:0] w_pipeline_r;
+  logic [7:0] w_len_r;
+  logic [FIRST_W-1:0] w_position_r;
+  logic [MAX_TREES-1:0][TREE_MEMS-1:0] w_select_r;
+  logic [ROW_W-1:0] w_target_row_r;
+  logic [1:0] w_beat_r;
+  logic [7:0] w_count_r;
+  logic w_row_bad_r;
+
+  logic [TAG_W-1:0] current;
+  logic row_end;
+  logic burst_end;
+  logic target_busy;
+  logic w_ready;
+  logic w_handshake;
+  logic row_bad;
+  logic row_discard;
+  logic [TAG_W-1:0] load_ptr;
+  logic load;
+  logic [FIRST_W-1:0] next_position;
+  mem_e next_mem;
+  logic [TREE_W-1:0] next_pipeline;
+  logic next_refused;
+  logic [MAX_TREES-1:0][TREE_MEMS-1:0] next_select;
+  logic [ROW_W-1:0] next_row;
+
+  assign current = write_ptr_r;
+  assign row_end = !w_four_r || w_beat_r == 2'd3;
+  assign burst_end = w_count_r == w_len_r;
+  assign target_busy = w_action_r ? i_action_busy : (w_select_r & i_busy) != '0;
+  assign w_ready = w_loaded_r && (w_refused_r || !target_busy);
+  assign w_handshake = w_ready && i_img_wvalid;
+  assign row_bad = w_row_bad_r || !(&i_img_wstrb);
+  assign row_discard = w_handshake && !w_refused_r && row_end && row_bad;
+
+  assign o_img_wready = i_rst_n && w_ready;
+
+  assign o_beat_valid = w_handshake && !w_refused_r;
+  assign o_beat_action = w_action_r;
+  assign o_beat_select = w_select_r;
+  assign o_beat_index = w_beat_r;
+  assign o_beat_last = row_end;
+  assign o_beat_keep = !row_bad;
+  assign o_beat_row = w_target_row_r;
+  assign o_beat_tag = current;
+  assign o_beat_data = i_img_wdata;
+
+  // next burst once the current one ends, or the oldest one when none is loaded
+  assign load_ptr = w_loaded_r ? write_ptr_r + TAG_W'(1) : write_ptr_r;
+  assign load = (!w_loaded_r || w_handshake && burst_end) && entry_valid_r[load_ptr] &&
+      !entry_done_r[load_ptr];
+
+  // target row of the next row written, from the burst start or one past the current row
+  always_comb begin
+    if (load) begin
+      next_position = entry_first_r[load_ptr];
+      next_mem = entry_mem_r[load_ptr];
+      next_pipeline = entry_pipeline_r[load_ptr];
+      next_refused = entry_resp_r[load_ptr] != RESP_OKAY;
+    end else begin
+      next_position = w_position_r + FIRST_W'(1);
+      next_mem = w_mem_r;
+      next_pipeline = w_pipeline_r;
+      next_refused = w_refused_r;
+    end
+    next_select = '0;
+    if (next_mem == MEM_LEAF) begin
+      next_row = ROW_W'(next_position >> LEAF_LOG);
+      next_select[next_pipeline][4'(LOCAL_LEAF0)+4'(next_position[LEAF_LOG-1:0])] = 1'b1;
+    end else begin
+      next_row = next_position[ROW_W-1:0];
+      next_select[next_pipeline][{1'b0, next_mem[2:0]}] = 1'b1;
+    end
+    if (next_refused || next_mem == MEM_ACTION) begin
+      next_select = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_loaded_r <= 1'b0;
+      w_refused_r <= 1'b0;
+      w_action_r <= 1'b0;
+      w_four_r <= 1'b0;
+      w_mem_r <= MEM_CUT0;
+      w_pipeline_r <= '0;
+      w_len_r <= '0;
+      w_position_r <= '0;
+      w_select_r <= '0;
+      w_target_row_r <= '0;
+      w_beat_r <= '0;
+      w_count_r <= '0;
+      w_row_bad_r <= 1'b0;
+      write_ptr_r <= '0;
+    end else begin
+      if (load) begin
+        w_loaded_r <= 1'b1;
+        w_refused_r <= next_refused;
+        w_action_r <= next_mem == MEM_ACTION;
+        w_four_r <= four_beat(next_mem);
+        w_mem_r <= next_mem;
+        w_pipeline_r <= next_pipeline;
+        w_len_r <= entry_len_r[load_ptr];
+      end else if (w_handshake && burst_end) begin
+        w_loaded_r <= 1'b0;
+      end
+      if (load || w_handshake && row_end) begin
+        w_position_r <= next_position;
+        w_select_r <= next_select;
+        w_target_row_r <= next_row;
+      end
+
+      if (w_handshake) begin
+        w_count_r <= burst_end ? 8'd0 : w_count_r + 8'd1;
+        w_beat_r <= row_end || burst_end ? 2'd0 : w_beat_r + 2'd1;
+        w_row_bad_r <= !row_end && !burst_end && row_bad;
+        if (burst_end) begin
+          write_ptr_r <= write_ptr_r + TAG_W'(1);
+        end
+      end
+    end
+  end
+
+  // rows landed per burst in this cycle
+  logic [COUNT_W-1:0] landed_count[BURSTS];
+
+  always_comb begin
+    for (int e = 0; e < BURSTS; e++) begin
+      landed_count[e] = '0;
+      for (int m = 0; m < TREE_MEMS; m++) begin
+        if (i_landed[entry_pipeline_r[e]][m] && i_landed_tag[entry_pipeline_r[e]][m] == TAG_W'(e)) begin
+          landed_count[e] = landed_count[e] + COUNT_W'(1);
+        end
+      end
+      if (i_action_landed && i_action_landed_tag == TAG_W'(e)) begin
+        landed_count[e] = landed_count[e] + COUNT_W'(1);
+      end
+    end
+  end
+
+  // write response, in address order once every row has landed
+  logic bvalid_r;
+  logic [IMG_ID_W-1:0] bid_r;
+  logic [1:0] bresp_r;
+  logic response_load;
+  logic image_error_r;
+
+  assign response_load = entry_valid_r[response_ptr_r] && entry_done_r[response_ptr_r] &&
+      entry_remaining_r[response_ptr_r] == '0 && (!bvalid_r || i_img_bready);
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < BURSTS; e++) begin
+      if (!i_rst_n) begin
+        entry_valid_r[e] <= 1'b0;
+        entry_done_r[e] <= 1'b0;
+        entry_strobe_error_r[e] <= 1'b0;
+        entry_remaining_r[e] <= '0;
+      end else if (aw_handshake && allocate_ptr_r == TAG_W'(e)) begin
+        entry_valid_r[e] <= 1'b1;
+        entry_done_r[e] <= 1'b0;
+        entry_strobe_error_r[e] <= 1'b0;
+        entry_remaining_r[e] <= aw_accept ? go_rows_r : '0;
+      end else begin
+        if (response_load && response_ptr_r == TAG_W'(e)) begin
+          entry_valid_r[e] <= 1'b0;
+        end
+        if (w_handshake && burst_end && current == TAG_W'(e)) begin
+          entry_done_r[e] <= 1'b1;
+        end
+        if (row_discard && current == TAG_W'(e)) begin
+          entry_strobe_error_r[e] <= 1'b1;
+        end
+        entry_remaining_r[e] <= entry_remaining_r[e] - landed_count[e] -
+            COUNT_W'(row_discard && current == TAG_W'(e));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < BURSTS; e++) begin
+      if (!i_rst_n) begin
+        entry_id_r[e] <= '0;
+        entry_resp_r[e] <= RESP_OKAY;
+        entry_mem_r[e] <= MEM_CUT0;
+        entry_pipeline_r[e] <= '0;
+        entry_region_r[e] <= '0;
+        entry_first_r[e] <= '0;
+        entry_len_r[e] <= '0;
+      end else if (aw_handshake && allocate_ptr_r == TAG_W'(e)) begin
+        entry_id_r[e] <= peek_id_r;
+        entry_resp_r[e] <= go_resp_r;
+        entry_mem_r[e] <= peek_mem;
+        entry_pipeline_r[e] <= peek_pipeline;
+        entry_region_r[e] <= peek_region;
+        entry_first_r[e] <= go_first_r;
+        entry_len_r[e] <= peek_len_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allocate_ptr_r <= '0;
+      response_ptr_r <= '0;
+      bvalid_r <= 1'b0;
+      bid_r <= '0;
+      bresp_r <= RESP_OKAY;
+      image_error_r <= 1'b0;
+    end else begin
+      if (aw_handshake) begin
+        allocate_ptr_r <= allocate_ptr_r + TAG_W'(1);
+      end
+      if (response_load) begin
+        response_ptr_r <= response_ptr_r + TAG_W'(1);
+        bvalid_r <= 1'b1;
+        bid_r <= entry_id_r[response_ptr_r];
+        if (entry_resp_r[response_ptr_r] != RESP_OKAY) begin
+          bresp_r <= entry_resp_r[response_ptr_r];
+        end else begin
+          bresp_r <= entry_strobe_error_r[response_ptr_r] ? RESP_SLVERR : RESP_OKAY;
+        end
+      end else if (i_img_bready) begin
+        bvalid_r <= 1'b0;
+      end
+      image_error_r <= bvalid_r && i_img_bready && bresp_r != RESP_OKAY;
+    end
+  end
+
+  assign o_img_bvalid = bvalid_r;
+  assign o_img_bid = bid_r;
+  assign o_img_bresp = bresp_r;
+  assign o_image_error = image_error_r;
+
+  // regions with rows not yet landed, counting the burst whose AWREADY is high in this cycle
+  // AWVALID must already be high then, so it is left out to keep the port off this path
+  always_comb begin
+    for (int p = 0; p < TREES; p++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        o_pending[p][r] = go_r && go_resp_r == RESP_OKAY && peek_pipeline == TREE_W'(p) && peek_region == REGION_W'(r);
+        for (int e = 0; e < BURSTS; e++) begin
+          if (entry_valid_r[e] && entry_remaining_r[e] != '0 &&
+              entry_pipeline_r[e] == TREE_W'(p) && entry_region_r[e] == REGION_W'(r)) begin
+            o_pending[p][r] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_region_pending = '0;
+    for (int e = 0; e < BURSTS; e++) begin
+      if (entry_valid_r[e] && entry_pipeline_r[e] == i_region_pipeline &&
+          entry_region_r[e] == i_region_index) begin
+        o_region_pending = o_region_pending + 16'(entry_remaining_r[e]);
+      end
+    end
+  end
+
+  // reads are refused beat by beat
+  logic r_active_r;
+  logic [IMG_ID_W-1:0] rid_r;
+  logic [7:0] r_left_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_active_r <= 1'b0;
+      rid_r <= '0;
+      r_left_r <= '0;
+    end else if (!r_active_r) begin
+      if (i_img_arvalid && i_init_done) begin
+        r_active_r <= 1'b1;
+        rid_r <= i_img_arid;
+        r_left_r <= i_img_arlen;
+      end
+    end else if (i_img_rready) begin
+      if (r_left_r == '0) begin
+        r_active_r <= 1'b0;
+      end else begin
+        r_left_r <= r_left_r - 8'd1;
+      end
+    end
+  end
+
+  assign o_img_arready = i_rst_n && i_init_done && !r_active_r;
+  assign o_img_rvalid = r_active_r;
+  assign o_img_rid = rid_r;
+  assign o_img_rdata = '0;
+  assign o_img_rresp = RESP_SLVERR;
+  assign o_img_rlast = r_left_r == '0;
+
+  assign o_idle = !peek_valid_r && entry_valid_r == '0 && !bvalid_r && !r_active_r;
+
+  logic unused_sideband;
+  assign unused_sideband = ^{i_img_awlock, i_img_awcache, i_img_awprot, i_img_awqos, i_img_wlast,
+                             i_img_araddr, i_img_arsize, i_img_arburst, i_img_arlock,
+                             i_img_arcache, i_img_arprot, i_img_arqos};
+
+`ifndef SYNTHESIS
+  // handshake rules on the channels
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_img_awvalid && !o_img_awready |=> i_img_awvalid &&
+      $stable(
+      {i_img_awid, i_img_awaddr, i_img_awlen, i_img_awsize, i_img_awburst}
+  ));
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_img_wvalid && !o_img_wready |=> i_img_wvalid &&
+      $stable(
+      {i_img_wdata, i_img_wstrb, i_img_wlast}
+  ));
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_img_arvalid && !o_img_arready |=> i_img_arvalid && $stable(
+      {i_img_arid, i_img_arlen}
+  ));
+
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_img_bvalid && !i_img_bready |=> o_img_bvalid && $stable(
+      {o_img_bid, o_img_bresp}
+  ));
+
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_img_rvalid && !i_img_rready |=> o_img_rvalid &&
+      $stable(
+      {o_img_rid, o_img_rresp, o_img_rlast}
+  ));
+
+  a_wlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_handshake |-> i_img_wlast == burst_end);
+
+  a_peek_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peek_valid_r |-> i_img_awvalid);
+
+  // rows land only in free regions, and never more rows than were accepted
+  logic landing_busy_region;
+  logic underflow;
+  always_comb begin
+    landing_busy_region = 1'b0;
+    underflow = 1'b0;
+    for (int p = 0; p < TREES; p++) begin
+      for (int m = 0; m < TREE_MEMS; m++) begin
+        if (i_landed[p][m]) begin
+          for (int r = 0; r < REGIONS; r++) begin
+            if (entry_region_r[i_landed_tag[p][m]] == REGION_W'(r) &&
+                i_state[p][r] != REGION_FREE) begin
+              landing_busy_region = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    if (i_action_landed) begin
+      for (int p = 0; p < TREES; p++) begin
+        for (int r = 0; r < REGIONS; r++) begin
+          if (entry_pipeline_r[i_action_landed_tag] == TREE_W'(p) &&
+              entry_region_r[i_action_landed_tag] == REGION_W'(r) &&
+              i_state[p][r] != REGION_FREE) begin
+            landing_busy_region = 1'b1;
+          end
+        end
+      end
+    end
+    for (int e = 0; e < BURSTS; e++) begin
+      if ({1'b0, landed_count[e]} + (COUNT_W + 1)'(row_discard && current == TAG_W'(e)) >
+          {1'b0, entry_remaining_r[e]}) begin
+        underflow = 1'b1;
+      end
+    end
+  end
+
+  a_landing_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !landing_busy_region);
+
+  a_pending_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !underflow);
+
+  // every accepted address gets exactly one response
+  int outstanding;
+  int outstanding_expected;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + int'(aw_handshake) - int'(o_img_bvalid && i_img_bready);
+    end
+  end
+
+  always_comb begin
+    outstanding_expected = int'(bvalid_r);
+    for (int e = 0; e < BURSTS; e++) begin
+      outstanding_expected = outstanding_expected + int'(entry_valid_r[e]);
+    end
+  end
+
+  a_response_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding == outstanding_expected);
+`endif
+
+endmodule

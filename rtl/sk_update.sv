@@ -1,0 +1,306 @@
+module sk_update
+  import sk_pkg::*;
+#(
+    parameter int PROFILES = 16,
+    parameter int TREES = 4,
+    parameter int LEAF_SIZE = 8,
+    parameter int RULES = 32768,
+    parameter int REGIONS = 2 * PROFILES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [IMG_ID_W-1:0] i_img_awid,
+    input logic [IMG_ADDR_W-1:0] i_img_awaddr,
+    input logic [7:0] i_img_awlen,
+    input logic [2:0] i_img_awsize,
+    input logic [1:0] i_img_awburst,
+    input logic i_img_awlock,
+    input logic [3:0] i_img_awcache,
+    input logic [2:0] i_img_awprot,
+    input logic [3:0] i_img_awqos,
+    input logic i_img_awvalid,
+    output logic o_img_awready,
+
+    input logic [IMG_DATA_W-1:0] i_img_wdata,
+    input logic [IMG_DATA_W/8-1:0] i_img_wstrb,
+    input logic i_img_wlast,
+    input logic i_img_wvalid,
+    output logic o_img_wready,
+
+    output logic [IMG_ID_W-1:0] o_img_bid,
+    output logic [1:0] o_img_bresp,
+    output logic o_img_bvalid,
+    input logic i_img_bready,
+
+    input logic [IMG_ID_W-1:0] i_img_arid,
+    input logic [IMG_ADDR_W-1:0] i_img_araddr,
+    input logic [7:0] i_img_arlen,
+    input logic [2:0] i_img_arsize,
+    input logic [1:0] i_img_arburst,
+    input logic i_img_arlock,
+    input logic [3:0] i_img_arcache,
+    input logic [2:0] i_img_arprot,
+    input logic [3:0] i_img_arqos,
+    input logic i_img_arvalid,
+    output logic o_img_arready,
+
+    output logic [IMG_ID_W-1:0] o_img_rid,
+    output logic [IMG_DATA_W-1:0] o_img_rdata,
+    output logic [1:0] o_img_rresp,
+    output logic o_img_rlast,
+    output logic o_img_rvalid,
+    input logic i_img_rready,
+
+    input logic i_init_done,
+
+    output mnt_req_t o_mnt_req[MAX_TREES][TREE_MEMS],
+    input mnt_rsp_t i_mnt_rsp[MAX_TREES][TREE_MEMS],
+    output mnt_req_t o_action_mnt_req,
+    input mnt_rsp_t i_action_mnt_rsp,
+
+    input mnt_req_t i_scrub_req[MAX_TREES][TREE_MEMS],
+    output mnt_rsp_t o_scrub_rsp[MAX_TREES][TREE_MEMS],
+    input mnt_req_t i_scrub_action_req,
+    output mnt_rsp_t o_scrub_action_rsp,
+
+    input commit_req_t i_commit_req,
+    output commit_rsp_t o_commit_rsp,
+    output commit_evt_t o_commit_point,
+    output commit_evt_t o_commit_apply,
+    output logic [PROFILE_W-1:0] o_query_profile,
+    input desc_state_t i_query_state[MAX_TREES],
+
+    input bounds_write_t i_bounds_write,
+    output logic o_bounds_done,
+    output logic o_bounds_ok,
+
+    input logic [TREE_W-1:0] i_region_pipeline,
+    input logic [REGION_W-1:0] i_region_index,
+    input mem_e i_region_mem,
+    output bounds_t o_region_bounds,
+    output region_state_e o_region_state,
+    output logic [15:0] o_region_pending,
+
+    input drain_t i_drain,
+
+    output logic o_image_error,
+    output logic o_idle,
+    output logic [EPOCH_W-1:0] o_epoch
+);
+
+  localparam int TAG_W = 3;
+
+  region_state_e state[TREES][REGIONS];
+  logic [TREES-1:0][REGIONS-1:0] pending;
+
+  logic [TREE_W-1:0] lookup_pipeline;
+  logic [REGION_W-1:0] lookup_region;
+  mem_e lookup_mem;
+  bounds_t lookup_bounds;
+  logic lookup_valid;
+
+  logic commit_evaluate;
+  logic [TREES-1:0] activate;
+  logic [REGION_W-1:0] activate_region[TREES];
+  logic [TREES-1:0] retire;
+  logic [REGION_W-1:0] retire_region[TREES];
+
+  logic beat_valid;
+  logic beat_action;
+  logic [MAX_TREES-1:0][TREE_MEMS-1:0] beat_select;
+  logic [1:0] beat_index;
+  logic beat_last;
+  logic beat_keep;
+  logic [ROW_W-1:0] beat_row;
+  logic [TAG_W-1:0] beat_tag;
+  logic [IMG_DATA_W-1:0] beat_data;
+
+  logic [MAX_TREES-1:0][TREE_MEMS-1:0] busy;
+  logic action_busy;
+  logic [MAX_TREES-1:0][TREE_MEMS-1:0] landed;
+  logic [TAG_W-1:0] landed_tag[MAX_TREES][TREE_MEMS];
+  logic action_landed;
+  logic [TAG_W-1:0] action_landed_tag;
+
+
+  sk_img_write #(
+      .TREES(TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .REGIONS(REGIONS),
+      .TAG_W(TAG_W)
+  ) u_img_write (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_init_done(i_init_done),
+      .i_img_awid(i_img_awid),
+      .i_img_awaddr(i_img_awaddr),
+      .i_img_awlen(i_img_awlen),
+      .i_img_awsize(i_img_awsize),
+      .i_img_awburst(i_img_awburst),
+      .i_img_awlock(i_img_awlock),
+      .i_img_awcache(i_img_awcache),
+      .i_img_awprot(i_img_awprot),
+      .i_img_awqos(i_img_awqos),
+      .i_img_awvalid(i_img_awvalid),
+      .o_img_awready(o_img_awready),
+      .i_img_wdata(i_img_wdata),
+      .i_img_wstrb(i_img_wstrb),
+      .i_img_wlast(i_img_wlast),
+      .i_img_wvalid(i_img_wvalid),
+      .o_img_wready(o_img_wready),
+      .o_img_bid(o_img_bid),
+      .o_img_bresp(o_img_bresp),
+      .o_img_bvalid(o_img_bvalid),
+      .i_img_bready(i_img_bready),
+      .i_img_arid(i_img_arid),
+      .i_img_araddr(i_img_araddr),
+      .i_img_arlen(i_img_arlen),
+      .i_img_arsize(i_img_arsize),
+      .i_img_arburst(i_img_arburst),
+      .i_img_arlock(i_img_arlock),
+      .i_img_arcache(i_img_arcache),
+      .i_img_arprot(i_img_arprot),
+      .i_img_arqos(i_img_arqos),
+      .i_img_arvalid(i_img_arvalid),
+      .o_img_arready(o_img_arready),
+      .o_img_rid(o_img_rid),
+      .o_img_rdata(o_img_rdata),
+      .o_img_rresp(o_img_rresp),
+      .o_img_rlast(o_img_rlast),
+      .o_img_rvalid(o_img_rvalid),
+      .i_img_rready(i_img_rready),
+      .i_state(state),
+      .o_lookup_pipeline(lookup_pipeline),
+      .o_lookup_region(lookup_region),
+      .o_lookup_mem(lookup_mem),
+      .i_lookup_bounds(lookup_bounds),
+      .i_lookup_valid(lookup_valid),
+      .i_commit_evaluate(commit_evaluate),
+      .o_pending(pending),
+      .o_beat_valid(beat_valid),
+      .o_beat_action(beat_action),
+      .o_beat_select(beat_select),
+      .o_beat_index(beat_index),
+      .o_beat_last(beat_last),
+      .o_beat_keep(beat_keep),
+      .o_beat_row(beat_row),
+      .o_beat_tag(beat_tag),
+      .o_beat_data(beat_data),
+      .i_busy(busy),
+      .i_action_busy(action_busy),
+      .i_landed(landed),
+      .i_landed_tag(landed_tag),
+      .i_action_landed(action_landed),
+      .i_action_landed_tag(action_landed_tag),
+      .i_region_pipeline(i_region_pipeline),
+      .i_region_index(i_region_index),
+      .o_region_pending(o_region_pending),
+      .o_image_error(o_image_error),
+      .o_idle(o_idle)
+  );
+
+  sk_region_table #(
+      .TREES(TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .RULES(RULES),
+      .REGIONS(REGIONS)
+  ) u_region_table (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_state(state),
+      .i_lookup_pipeline(lookup_pipeline),
+      .i_lookup_region(lookup_region),
+      .i_lookup_mem(lookup_mem),
+      .o_lookup_bounds(lookup_bounds),
+      .o_lookup_valid(lookup_valid),
+      .i_bounds_write(i_bounds_write),
+      .i_pending(pending),
+      .o_bounds_done(o_bounds_done),
+      .o_bounds_ok(o_bounds_ok),
+      .i_activate(activate),
+      .i_activate_region(activate_region),
+      .i_retire(retire),
+      .i_retire_region(retire_region),
+      .i_commit_apply(o_commit_apply),
+      .i_drain(i_drain),
+      .i_region_pipeline(i_region_pipeline),
+      .i_region_index(i_region_index),
+      .i_region_mem(i_region_mem),
+      .o_region_bounds(o_region_bounds),
+      .o_region_state(o_region_state)
+  );
+
+  sk_commit #(
+      .PROFILES(PROFILES),
+      .TREES(TREES),
+      .REGIONS(REGIONS)
+  ) u_commit (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_commit_req(i_commit_req),
+      .o_query_profile(o_query_profile),
+      .i_query_state(i_query_state),
+      .i_state(state),
+      .i_pending(pending),
+      .o_evaluate(commit_evaluate),
+      .o_activate(activate),
+      .o_activate_region(activate_region),
+      .o_retire(retire),
+      .o_retire_region(retire_region),
+      .o_commit_rsp(o_commit_rsp),
+      .o_commit_point(o_commit_point),
+      .o_commit_apply(o_commit_apply),
+      .o_epoch(o_epoch)
+  );
+
+  sk_mnt_arb #(
+      .TREES(TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .TAG_W(TAG_W)
+  ) u_mnt_arb (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_beat_valid(beat_valid),
+      .i_beat_action(beat_action),
+      .i_beat_select(beat_select),
+      .i_beat_index(beat_index),
+      .i_beat_last(beat_last),
+      .i_beat_keep(beat_keep),
+      .i_beat_row(beat_row),
+      .i_beat_tag(beat_tag),
+      .i_beat_data(beat_data),
+      .o_busy(busy),
+      .o_action_busy(action_busy),
+      .o_landed(landed),
+      .o_landed_tag(landed_tag),
+      .o_action_landed(action_landed),
+      .o_action_landed_tag(action_landed_tag),
+      .o_mnt_req(o_mnt_req),
+      .i_mnt_rsp(i_mnt_rsp),
+      .o_action_mnt_req(o_action_mnt_req),
+      .i_action_mnt_rsp(i_action_mnt_rsp),
+      .i_scrub_req(i_scrub_req),
+      .o_scrub_rsp(o_scrub_rsp),
+      .i_scrub_action_req(i_scrub_action_req),
+      .o_scrub_action_rsp(o_scrub_action_rsp)
+  );
+
+`ifndef SYNTHESIS
+  a_commit_response_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_req.valid |-> ##[1:6] o_commit_rsp.valid);
+
+  a_apply_follows_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit_point.valid |=> o_commit_apply.valid && o_commit_apply.epoch == o_epoch);
+
+  a_bounds_done_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bounds_write.valid |-> ##[1:4] o_bounds_done);
+
+  a_no_ready_before_init :
+  assert property (@(posedge i_clk) !i_init_done |-> !o_img_awready && !o_img_arready);
+`endif
+
+endmodule
