@@ -1,0 +1,41 @@
+sk_pkg.sv
+
+// common
+sk_fifo.sv
+sk_skid.sv
+
+// memories
+sk_ram_macro_1rw.sv
+sk_ram_macro_1r1w.sv
+sk_ram_1rw.sv
+sk_ram_1r1w.sv
+sk_secded_enc.sv
+sk_secded_dec.sv
+sk_ecc_mem.sv
+
+// lookup
+sk_ingress.sv
+sk_root.sv
+sk_keyline.sv
+sk_rule_match.sv
+sk_tree_mem.sv
+sk_cut_index.sv
+sk_cut.sv
+sk_split.sv
+sk_leaf_best.sv
+sk_leaf.sv
+sk_tree.sv
+sk_spill.sv
+sk_merge.sv
+sk_resq.sv
+
+// update and control
+sk_img_write.sv
+sk_region_table.sv
+sk_commit.sv
+sk_mnt_arb.sv
+sk_update.sv
+sk_csr_counters.sv
+sk_csr.sv
+
+sk_acl_top.sv

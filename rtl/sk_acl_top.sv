@@ -1,0 +1,480 @@
+module sk_acl_top
+  import sk_pkg::*;
+#(
+    parameter int PROFILES = 16,
+    parameter int TREES = 4,
+    parameter int LEAF_SIZE = 8,
+    parameter int RULES = 32768,
+    parameter int SPILL = 64,
+    parameter int REGIONS = 2 * PROFILES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic             i_key_tvalid,
+    output logic             o_key_tready,
+    input  logic [KEY_W-1:0] i_key_tdata,
+
+    output logic             o_res_tvalid,
+    input  logic             i_res_tready,
+    output logic [RES_W-1:0] o_res_tdata,
+
+    input  logic [  IMG_ID_W-1:0] i_img_awid,
+    input  logic [IMG_ADDR_W-1:0] i_img_awaddr,
+    input  logic [           7:0] i_img_awlen,
+    input  logic [           2:0] i_img_awsize,
+    input  logic [           1:0] i_img_awburst,
+    input  logic                  i_img_awlock,
+    input  logic [           3:0] i_img_awcache,
+    input  logic [           2:0] i_img_awprot,
+    input  logic [           3:0] i_img_awqos,
+    input  logic                  i_img_awvalid,
+    output logic                  o_img_awready,
+
+    input  logic [  IMG_DATA_W-1:0] i_img_wdata,
+    input  logic [IMG_DATA_W/8-1:0] i_img_wstrb,
+    input  logic                    i_img_wlast,
+    input  logic                    i_img_wvalid,
+    output logic                    o_img_wready,
+
+    output logic [IMG_ID_W-1:0] o_img_bid,
+    output logic [         1:0] o_img_bresp,
+    output logic                o_img_bvalid,
+    input  logic                i_img_bready,
+
+    input  logic [  IMG_ID_W-1:0] i_img_arid,
+    input  logic [IMG_ADDR_W-1:0] i_img_araddr,
+    input  logic [           7:0] i_img_arlen,
+    input  logic [           2:0] i_img_arsize,
+    input  logic [           1:0] i_img_arburst,
+    input  logic                  i_img_arlock,
+    input  logic [           3:0] i_img_arcache,
+    input  logic [           2:0] i_img_arprot,
+    input  logic [           3:0] i_img_arqos,
+    input  logic                  i_img_arvalid,
+    output logic                  o_img_arready,
+
+    output logic [  IMG_ID_W-1:0] o_img_rid,
+    output logic [IMG_DATA_W-1:0] o_img_rdata,
+    output logic [           1:0] o_img_rresp,
+    output logic                  o_img_rlast,
+    output logic                  o_img_rvalid,
+    input  logic                  i_img_rready,
+
+    input  logic [CSR_ADDR_W-1:0] i_csr_awaddr,
+    input  logic [           2:0] i_csr_awprot,
+    input  logic                  i_csr_awvalid,
+    output logic                  o_csr_awready,
+
+    input  logic [31:0] i_csr_wdata,
+    input  logic [ 3:0] i_csr_wstrb,
+    input  logic        i_csr_wvalid,
+    output logic        o_csr_wready,
+
+    output logic [1:0] o_csr_bresp,
+    output logic       o_csr_bvalid,
+    input  logic       i_csr_bready,
+
+    input  logic [CSR_ADDR_W-1:0] i_csr_araddr,
+    input  logic [           2:0] i_csr_arprot,
+    input  logic                  i_csr_arvalid,
+    output logic                  o_csr_arready,
+
+    output logic [31:0] o_csr_rdata,
+    output logic [ 1:0] o_csr_rresp,
+    output logic        o_csr_rvalid,
+    input  logic        i_csr_rready,
+
+    output logic o_irq
+);
+
+  // memory initialization
+  logic [MAX_TREES-1:0] tree_init_done;
+  logic action_init_done;
+  logic init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) init_done_r <= 1'b0;
+    else init_done_r <= (&tree_init_done) && action_init_done;
+  end
+
+  // key front end
+  line_t line2;
+  line_t line3;
+  line_t line[LATENCY];
+  descriptor_t root_desc[MAX_TREES];
+  drain_t drain;
+  logic [EPOCH_W-1:0] root_epoch;
+  logic key_accepted;
+  logic result_pop;
+
+  desc_write_t desc_write;
+  default_write_t default_write;
+  logic [PROFILE_W-1:0] default_select;
+  action_t default_staged;
+  fail_write_t fail_write;
+  action_t fail_action;
+  commit_evt_t commit_point;
+  commit_evt_t commit_apply;
+  logic [PROFILE_W-1:0] query_profile;
+  desc_state_t query_state[MAX_TREES];
+
+  sk_ingress #(
+      .PROFILES(PROFILES)
+  ) u_ingress (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_key_tvalid  (i_key_tvalid),
+      .o_key_tready  (o_key_tready),
+      .i_key_tdata   (i_key_tdata),
+      .i_init_done   (init_done_r),
+      .i_res_pop     (result_pop),
+      .o_line        (line2),
+      .o_key_accepted(key_accepted)
+  );
+
+  sk_root #(
+      .PROFILES(PROFILES),
+      .TREES   (TREES)
+  ) u_root (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_line          (line2),
+      .o_line          (line3),
+      .o_desc          (root_desc),
+      .i_desc_write    (desc_write),
+      .i_default_write (default_write),
+      .i_default_select(default_select),
+      .o_default_staged(default_staged),
+      .i_fail_write    (fail_write),
+      .o_fail_action   (fail_action),
+      .i_commit_point  (commit_point),
+      .i_commit_apply  (commit_apply),
+      .i_query_profile (query_profile),
+      .o_query_state   (query_state),
+      .o_root_epoch    (root_epoch)
+  );
+
+  sk_keyline u_keyline (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_line      (line3),
+      .i_root_epoch(root_epoch),
+      .o_line      (line),
+      .o_drain     (drain)
+  );
+
+  // tree pipelines
+  tree_result_t tree_result[MAX_TREES];
+  mnt_req_t tree_mnt_req[MAX_TREES][TREE_MEMS];
+  mnt_rsp_t tree_mnt_rsp[MAX_TREES][TREE_MEMS];
+  inj_t tree_inj[MAX_TREES][TREE_MEMS];
+  // error reports and injection belong to the ECC unit, which is not yet connected
+  // verilator lint_off UNUSEDSIGNAL
+  logic tree_inj_taken[MAX_TREES][TREE_MEMS];
+  ecc_report_t tree_report[MAX_TREES][TREE_MEMS];
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar tree = 0; tree < MAX_TREES; tree++) begin : g_tree
+    for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_inj
+      assign tree_inj[tree][memory] = '0;
+    end
+
+    if (tree < TREES) begin : g_pipeline
+      sk_tree #(
+          .TREE_INDEX(tree),
+          .TREES     (TREES),
+          .LEAF_SIZE (LEAF_SIZE),
+          .RULES     (RULES)
+      ) u_tree (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_line     (line),
+          .i_desc     (root_desc[tree]),
+          .o_result   (tree_result[tree]),
+          .i_mnt_req  (tree_mnt_req[tree]),
+          .o_mnt_rsp  (tree_mnt_rsp[tree]),
+          .i_inj      (tree_inj[tree]),
+          .o_inj_taken(tree_inj_taken[tree]),
+          .o_report   (tree_report[tree]),
+          .o_init_done(tree_init_done[tree])
+      );
+    end else begin : g_absent
+      assign tree_result[tree] = '0;
+      assign tree_init_done[tree] = 1'b1;
+      for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_memory
+        assign tree_mnt_rsp[tree][memory] = '0;
+        assign tree_inj_taken[tree][memory] = 1'b0;
+        assign tree_report[tree][memory] = '0;
+      end
+    end
+  end
+
+  // spill bank
+  spill_result_t spill_result;
+  spill_load_t spill_load;
+  logic spill_load_ok;
+  spill_disarm_t spill_disarm;
+  logic [SPILL_INDEX_W-1:0] spill_select;
+  logic [31:0] spill_state;
+
+  sk_spill #(
+      .PROFILES(PROFILES),
+      .SPILL   (SPILL)
+  ) u_spill (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_line        (line),
+      .o_result      (spill_result),
+      .i_load        (spill_load),
+      .o_load_ok     (spill_load_ok),
+      .i_disarm      (spill_disarm),
+      .i_commit_point(commit_point),
+      .i_commit_apply(commit_apply),
+      .i_drain       (drain),
+      .i_select      (spill_select),
+      .o_state       (spill_state)
+  );
+
+  // merge, action read and result queue
+  mnt_req_t action_mnt_req;
+  mnt_rsp_t action_mnt_rsp;
+  inj_t action_inj;
+  logic result_push;
+  result_t result;
+  result_events_t result_events;
+  // the statistics and ECC units take these once they are connected
+  // verilator lint_off UNUSEDSIGNAL
+  logic action_inj_taken;
+  ecc_report_t action_report;
+  stats_event_t stats_event;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign action_inj = '0;
+
+  sk_merge #(
+      .TREES(TREES),
+      .RULES(RULES)
+  ) u_merge (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_line        (line),
+      .i_tree_result (tree_result),
+      .i_spill_result(spill_result),
+      .i_mnt_req     (action_mnt_req),
+      .o_mnt_rsp     (action_mnt_rsp),
+      .i_inj         (action_inj),
+      .o_inj_taken   (action_inj_taken),
+      .o_report      (action_report),
+      .o_init_done   (action_init_done),
+      .o_push        (result_push),
+      .o_result      (result),
+      .o_events      (result_events),
+      .o_stats       (stats_event)
+  );
+
+  sk_resq u_resq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (result_push),
+      .i_result    (result),
+      .o_res_tvalid(o_res_tvalid),
+      .i_res_tready(i_res_tready),
+      .o_res_tdata (o_res_tdata),
+      .o_pop       (result_pop)
+  );
+
+  // image port, regions and commits
+  mnt_req_t scrub_req[MAX_TREES][TREE_MEMS];
+  mnt_req_t scrub_action_req;
+  // the scrubber of the ECC unit answers here once it is connected
+  // verilator lint_off UNUSEDSIGNAL
+  mnt_rsp_t scrub_rsp[MAX_TREES][TREE_MEMS];
+  mnt_rsp_t scrub_action_rsp;
+  // verilator lint_on UNUSEDSIGNAL
+
+  commit_req_t commit_req;
+  commit_rsp_t commit_rsp;
+  bounds_write_t bounds_write;
+  logic bounds_done;
+  logic bounds_ok;
+  logic [TREE_W-1:0] region_pipeline;
+  logic [REGION_W-1:0] region_index;
+  mem_e region_mem;
+  bounds_t region_bounds;
+  region_state_e region_state;
+  logic [15:0] region_pending;
+  logic image_error;
+  logic update_idle;
+  logic [EPOCH_W-1:0] epoch;
+
+  for (genvar tree = 0; tree < MAX_TREES; tree++) begin : g_scrub
+    for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_memory
+      assign scrub_req[tree][memory] = '0;
+    end
+  end
+
+  assign scrub_action_req = '0;
+
+  sk_update #(
+      .PROFILES (PROFILES),
+      .TREES    (TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .RULES    (RULES),
+      .REGIONS  (REGIONS)
+  ) u_update (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_img_awid        (i_img_awid),
+      .i_img_awaddr      (i_img_awaddr),
+      .i_img_awlen       (i_img_awlen),
+      .i_img_awsize      (i_img_awsize),
+      .i_img_awburst     (i_img_awburst),
+      .i_img_awlock      (i_img_awlock),
+      .i_img_awcache     (i_img_awcache),
+      .i_img_awprot      (i_img_awprot),
+      .i_img_awqos       (i_img_awqos),
+      .i_img_awvalid     (i_img_awvalid),
+      .o_img_awready     (o_img_awready),
+      .i_img_wdata       (i_img_wdata),
+      .i_img_wstrb       (i_img_wstrb),
+      .i_img_wlast       (i_img_wlast),
+      .i_img_wvalid      (i_img_wvalid),
+      .o_img_wready      (o_img_wready),
+      .o_img_bid         (o_img_bid),
+      .o_img_bresp       (o_img_bresp),
+      .o_img_bvalid      (o_img_bvalid),
+      .i_img_bready      (i_img_bready),
+      .i_img_arid        (i_img_arid),
+      .i_img_araddr      (i_img_araddr),
+      .i_img_arlen       (i_img_arlen),
+      .i_img_arsize      (i_img_arsize),
+      .i_img_arburst     (i_img_arburst),
+      .i_img_arlock      (i_img_arlock),
+      .i_img_arcache     (i_img_arcache),
+      .i_img_arprot      (i_img_arprot),
+      .i_img_arqos       (i_img_arqos),
+      .i_img_arvalid     (i_img_arvalid),
+      .o_img_arready     (o_img_arready),
+      .o_img_rid         (o_img_rid),
+      .o_img_rdata       (o_img_rdata),
+      .o_img_rresp       (o_img_rresp),
+      .o_img_rlast       (o_img_rlast),
+      .o_img_rvalid      (o_img_rvalid),
+      .i_img_rready      (i_img_rready),
+      .i_init_done       (init_done_r),
+      .o_mnt_req         (tree_mnt_req),
+      .i_mnt_rsp         (tree_mnt_rsp),
+      .o_action_mnt_req  (action_mnt_req),
+      .i_action_mnt_rsp  (action_mnt_rsp),
+      .i_scrub_req       (scrub_req),
+      .o_scrub_rsp       (scrub_rsp),
+      .i_scrub_action_req(scrub_action_req),
+      .o_scrub_action_rsp(scrub_action_rsp),
+      .i_commit_req      (commit_req),
+      .o_commit_rsp      (commit_rsp),
+      .o_commit_point    (commit_point),
+      .o_commit_apply    (commit_apply),
+      .o_query_profile   (query_profile),
+      .i_query_state     (query_state),
+      .i_bounds_write    (bounds_write),
+      .o_bounds_done     (bounds_done),
+      .o_bounds_ok       (bounds_ok),
+      .i_region_pipeline (region_pipeline),
+      .i_region_index    (region_index),
+      .i_region_mem      (region_mem),
+      .o_region_bounds   (region_bounds),
+      .o_region_state    (region_state),
+      .o_region_pending  (region_pending),
+      .i_drain           (drain),
+      .o_image_error     (image_error),
+      .o_idle            (update_idle),
+      .o_epoch           (epoch)
+  );
+
+  // control registers
+  sk_csr #(
+      .PROFILES (PROFILES),
+      .TREES    (TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .RULES    (RULES),
+      .SPILL    (SPILL),
+      .REGIONS  (REGIONS)
+  ) u_csr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_csr_awaddr     (i_csr_awaddr),
+      .i_csr_awprot     (i_csr_awprot),
+      .i_csr_awvalid    (i_csr_awvalid),
+      .o_csr_awready    (o_csr_awready),
+      .i_csr_wdata      (i_csr_wdata),
+      .i_csr_wstrb      (i_csr_wstrb),
+      .i_csr_wvalid     (i_csr_wvalid),
+      .o_csr_wready     (o_csr_wready),
+      .o_csr_bresp      (o_csr_bresp),
+      .o_csr_bvalid     (o_csr_bvalid),
+      .i_csr_bready     (i_csr_bready),
+      .i_csr_araddr     (i_csr_araddr),
+      .i_csr_arprot     (i_csr_arprot),
+      .i_csr_arvalid    (i_csr_arvalid),
+      .o_csr_arready    (o_csr_arready),
+      .o_csr_rdata      (o_csr_rdata),
+      .o_csr_rresp      (o_csr_rresp),
+      .o_csr_rvalid     (o_csr_rvalid),
+      .i_csr_rready     (i_csr_rready),
+      .o_desc_write     (desc_write),
+      .o_default_write  (default_write),
+      .o_default_select (default_select),
+      .i_default_staged (default_staged),
+      .o_fail_write     (fail_write),
+      .i_fail_action    (fail_action),
+      .o_commit_req     (commit_req),
+      .i_commit_rsp     (commit_rsp),
+      .o_bounds_write   (bounds_write),
+      .i_bounds_done    (bounds_done),
+      .i_bounds_ok      (bounds_ok),
+      .o_region_pipeline(region_pipeline),
+      .o_region_index   (region_index),
+      .o_region_mem     (region_mem),
+      .i_region_bounds  (region_bounds),
+      .i_region_state   (region_state),
+      .i_region_pending (region_pending),
+      .o_spill_load     (spill_load),
+      .i_spill_load_ok  (spill_load_ok),
+      .o_spill_disarm   (spill_disarm),
+      .o_spill_select   (spill_select),
+      .i_spill_state    (spill_state),
+      .i_init_done      (init_done_r),
+      .i_update_idle    (update_idle),
+      .i_key_accepted   (key_accepted),
+      .i_events         (result_events),
+      .i_image_error    (image_error),
+      .i_epoch          (epoch),
+      .o_irq            (o_irq)
+  );
+
+`ifndef SYNTHESIS
+  logic key_handshake;
+  logic [LATENCY-2:0] handshake_history_r;
+
+  assign key_handshake = i_key_tvalid && o_key_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) handshake_history_r <= '0;
+    else handshake_history_r <= {handshake_history_r[LATENCY-3:0], key_handshake};
+  end
+
+  // every accepted key is pushed exactly LATENCY - 1 cycles later
+  a_push_matches_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_push == handshake_history_r[LATENCY-2]);
+
+  a_ready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_key_tready || o_img_awready ||
+      o_img_wready || o_img_arready || o_csr_awready || o_csr_wready || o_csr_arready));
+
+  a_key_port_closed_during_init :
+  assert property (@(posedge i_clk) !init_done_r |-> !o_key_tready);
+`endif
+
+endmodule
