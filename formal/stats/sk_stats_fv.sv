@@ -1,0 +1,163 @@
+module sk_stats_fv
+  import sk_pkg::*;
+#(
+    parameter int RULES = 4,
+    parameter int PACKET_W = 3,
+    parameter int BYTE_W = 5
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_valid,
+    input logic [RULE_ID_W-1:0] i_rule_id,
+    input logic [         15:0] i_length,
+    input logic                 i_snap,
+    input logic [RULE_ID_W-1:0] i_snap_rule,
+    input logic [RULE_ID_W-1:0] i_watch
+);
+
+  localparam int RULE_BITS = $clog2(RULES);
+  localparam int FLAGS_W = 2;
+  localparam int COUNTER_W = FLAGS_W + BYTE_W + PACKET_W;
+  localparam longint PACKET_MAX = (longint'(1) << PACKET_W) - 1;
+  localparam longint BYTE_MAX = (longint'(1) << BYTE_W) - 1;
+
+  stats_event_t stats;
+  logic init_done;
+  logic snap_busy;
+  logic snap_valid;
+  logic [PACKET_W-1:0] snap_packets;
+  logic [BYTE_W-1:0] snap_bytes;
+  logic [FLAGS_W-1:0] snap_flags;
+  logic saturated;
+
+  always_comb begin
+    stats = '0;
+    stats.valid = i_valid;
+    stats.rule_id = i_rule_id;
+    stats.frame_length = i_length;
+  end
+
+  sk_stats #(
+      .RULES   (RULES),
+      .PACKET_W(PACKET_W),
+      .BYTE_W  (BYTE_W)
+  ) u_stats (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (init_done),
+      .i_stats       (stats),
+      .i_snap        (i_snap),
+      .i_snap_rule   (i_snap_rule),
+      .o_snap_busy   (snap_busy),
+      .o_snap_valid  (snap_valid),
+      .o_snap_packets(snap_packets),
+      .o_snap_bytes  (snap_bytes),
+      .o_snap_flags  (snap_flags),
+      .o_saturated   (saturated)
+  );
+
+  // reset first, one watched rule, and the input rules of the unit
+  logic started_r = 1'b0;
+  logic [RULE_ID_W-1:0] watch_r;
+  logic [RULE_BITS-1:0] watch;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    watch_r   <= i_watch;
+  end
+
+  assign watch = i_watch[RULE_BITS-1:0];
+
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (started_r) assume (i_watch == watch_r);
+    if (i_valid) assume (init_done);
+    if (i_snap) assume (!snap_busy);
+  end
+
+  // the watched rule in the order operations enter the pipeline
+  logic [PACKET_W-1:0] shadow_packets_r;
+  logic [BYTE_W-1:0] shadow_bytes_r;
+  logic [FLAGS_W-1:0] shadow_flags_r;
+  logic [COUNTER_W-1:0] shadow;
+  logic [COUNTER_W-1:0] shadow_next;
+  logic update_watch;
+  logic snap_watch;
+
+  assign shadow = {shadow_flags_r, shadow_bytes_r, shadow_packets_r};
+  assign update_watch = u_stats.issue_update && (u_stats.in_rule_r == watch);
+  assign snap_watch = u_stats.issue_snap && (u_stats.snap_rule_r == watch);
+
+  always_comb begin
+    longint packets;
+    longint bytes;
+    logic [FLAGS_W-1:0] flags;
+    packets = longint'(shadow_packets_r) + 1;
+    bytes   = longint'(shadow_bytes_r) + longint'(u_stats.in_length_r);
+    flags   = shadow_flags_r;
+    if (packets > PACKET_MAX) begin
+      packets  = PACKET_MAX;
+      flags[0] = 1'b1;
+    end
+    if (bytes > BYTE_MAX) begin
+      bytes = BYTE_MAX;
+      flags[1] = 1'b1;
+    end
+    shadow_next = {flags, BYTE_W'(bytes), PACKET_W'(packets)};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      {shadow_flags_r, shadow_bytes_r, shadow_packets_r} <= '0;
+    end else if (update_watch) begin
+      {shadow_flags_r, shadow_bytes_r, shadow_packets_r} <= shadow_next;
+    end else if (snap_watch) begin
+      {shadow_flags_r, shadow_bytes_r, shadow_packets_r} <= '0;
+    end
+  end
+
+  // value each watched operation must find, carried beside it
+  logic watch1_r;
+  logic watch2_r;
+  logic [COUNTER_W-1:0] expected1_r;
+  logic [COUNTER_W-1:0] expected2_r;
+  logic snap_expected_r;
+  logic [COUNTER_W-1:0] snap_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch1_r <= 1'b0;
+      watch2_r <= 1'b0;
+      snap_expected_r <= 1'b0;
+    end else begin
+      watch1_r <= update_watch || snap_watch;
+      watch2_r <= watch1_r;
+      if (snap_watch) snap_expected_r <= 1'b1;
+      else if (i_snap) snap_expected_r <= 1'b0;
+    end
+    expected1_r <= shadow;
+    expected2_r <= expected1_r;
+    if (snap_watch) snap_value_r <= shadow;
+  end
+
+  // the forwarded value of every watched operation, and every snapshot of the rule
+  logic snapshot_seen;
+
+  assign snapshot_seen = snap_expected_r && snap_valid;
+
+  a_forward_current :
+  assert property (@(posedge i_clk) !(i_rst_n && watch2_r) || u_stats.current == expected2_r);
+
+  a_snapshot_counts :
+  assert property (@(posedge i_clk) !(i_rst_n && snapshot_seen) ||
+      {snap_flags, snap_bytes, snap_packets} == snap_value_r);
+
+  // a snapshot that took increments forwarded at every distance
+  c_snapshot_after_burst :
+  cover property (@(posedge i_clk) i_rst_n && snapshot_seen && snap_packets >= PACKET_W'(3) &&
+      !snap_flags[0]);
+
+  c_saturated_snapshot :
+  cover property (@(posedge i_clk) i_rst_n && snapshot_seen && snap_flags == 2'b11);
+
+endmodule

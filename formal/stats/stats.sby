@@ -1,0 +1,34 @@
+# Bounded proofs from reset. At four rules the initialization sweep ends in cycle 5,
+# so 30 cycles leave some 20 cycles of arbitrary hits and snapshots: every chain of
+# updates a read cannot see (up to three) followed by a snapshot of the same rule.
+# The full-width task runs 24 cycles. The cover task shows both checks are reached.
+[tasks]
+narrow
+full
+cover
+
+[options]
+narrow: mode bmc
+narrow: depth 30
+full: mode bmc
+full: depth 24
+cover: mode cover
+cover: depth 40
+
+[engines]
+narrow: smtbmc yices
+full: smtbmc yices
+cover: smtbmc yices
+
+[script]
+narrow: read_slang -D SYNTHESIS --top sk_stats_fv -G RULES=4 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
+full: read_slang -D SYNTHESIS --top sk_stats_fv -G RULES=4 -G PACKET_W=32 -G BYTE_W=40 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
+cover: read_slang -D SYNTHESIS --top sk_stats_fv -G RULES=4 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
+prep -top sk_stats_fv
+
+[files]
+../../rtl/sk_pkg.sv
+../../rtl/sk_ram_macro_1r1w.sv
+../../rtl/sk_ram_1r1w.sv
+../../rtl/sk_stats.sv
+sk_stats_fv.sv

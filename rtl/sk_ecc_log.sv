@@ -1,0 +1,289 @@
+module sk_ecc_log
+  import sk_pkg::*;
+#(
+    parameter  int TREES     = 4,
+    parameter  int LEAF_SIZE = 8,
+    localparam int MEMS      = MAX_TREES * TREE_MEMS + 1,
+    localparam int LOST_W    = $clog2(2 * MEMS + 1)
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // the memory ID of a report is its index here
+    // verilator lint_off UNUSEDSIGNAL
+    input  ecc_report_t                i_key_report      [MEMS],
+    input  ecc_report_t                i_scrub_report    [MEMS],
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                       o_repair_valid,
+    output logic        [MEM_ID_W-1:0] o_repair_mem_id,
+    output logic        [   ROW_W-1:0] o_repair_row,
+    output logic                       o_corrected,
+    output logic                       o_corr_last_valid,
+    output logic        [MEM_ID_W-1:0] o_corr_last_mem_id,
+    output logic        [   ROW_W-1:0] o_corr_last_row,
+    input  logic                       i_ue_pop,
+    output logic                       o_ue_head_valid,
+    output logic                       o_ue_head_scrub,
+    output logic        [MEM_ID_W-1:0] o_ue_head_mem_id,
+    output logic        [   ROW_W-1:0] o_ue_head_row,
+    output logic        [         3:0] o_ue_count,
+    output logic        [        15:0] o_ue_lost,
+    output logic                       o_uncorrectable,
+    output logic                       o_log_overflow,
+    output logic                       o_lost_report,
+    output logic        [  LOST_W-1:0] o_lost_count
+);
+
+  localparam int LOG_DEPTH = 8;
+  localparam int ENTRY_W = 1 + MEM_ID_W + ROW_W;
+  localparam int LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+
+  function automatic logic mem_exists(int index);
+    int pipeline;
+    int local_index;
+    if (index == int'(MEM_ID_ACTION)) return 1'b1;
+    pipeline = index / TREE_MEMS;
+    local_index = index % TREE_MEMS;
+    return pipeline < TREES && (local_index < LOCAL_LEAF0 || local_index - LOCAL_LEAF0 < LEAF_SIZE);
+  endfunction
+
+  // stage 1: one report per memory, uncorrectable first
+  logic [MEMS-1:0] report_valid_r;
+  logic [MEMS-1:0] report_uncorrectable_r;
+  logic [MEMS-1:0] report_scrub_r;
+  logic [MEMS-1:0] report_clash_r;
+  logic [ROW_W-1:0] report_row_r[MEMS];
+
+  for (genvar index = 0; index < MEMS; index++) begin : g_merge
+    if (mem_exists(index)) begin : g_on
+      logic key_valid;
+      logic key_uncorrectable;
+      logic scrub_valid;
+      logic scrub_uncorrectable;
+      logic take_scrub;
+
+      assign key_valid = i_key_report[index].valid;
+      assign key_uncorrectable = i_key_report[index].uncorrectable;
+      assign scrub_valid = i_scrub_report[index].valid;
+      assign scrub_uncorrectable = i_scrub_report[index].uncorrectable;
+      assign take_scrub = scrub_valid && (!key_valid || (scrub_uncorrectable && !key_uncorrectable));
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          report_valid_r[index] <= 1'b0;
+          report_uncorrectable_r[index] <= 1'b0;
+          report_scrub_r[index] <= 1'b0;
+          report_clash_r[index] <= 1'b0;
+        end else begin
+          report_valid_r[index] <= key_valid || scrub_valid;
+          report_uncorrectable_r[index] <= take_scrub ? scrub_uncorrectable : key_uncorrectable;
+          report_scrub_r[index] <= take_scrub;
+          report_clash_r[index] <= key_valid && scrub_valid;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        report_row_r[index] <= take_scrub ? i_scrub_report[index].row : i_key_report[index].row;
+      end
+    end else begin : g_off
+      assign report_valid_r[index] = 1'b0;
+      assign report_uncorrectable_r[index] = 1'b0;
+      assign report_scrub_r[index] = 1'b0;
+      assign report_clash_r[index] = 1'b0;
+      assign report_row_r[index] = '0;
+    end
+  end
+
+  // stage 2: lowest memory ID among the uncorrectable reports, else among the corrected
+  logic [MEMS-1:0] uncorrectable_valid;
+  logic [MEMS-1:0] candidates;
+  logic [MEMS-1:0] pick;
+  logic pick_scrub;
+  logic [ROW_W-1:0] pick_row;
+  logic [MEM_ID_W-1:0] pick_mem_id;
+  logic [LOST_W-1:0] reports;
+
+  assign uncorrectable_valid = report_valid_r & report_uncorrectable_r;
+  assign candidates = (|uncorrectable_valid) ? uncorrectable_valid : report_valid_r;
+  assign pick = candidates & (~candidates + 1'b1);
+
+  always_comb begin
+    pick_scrub = 1'b0;
+    pick_row = '0;
+    pick_mem_id = '0;
+    reports = '0;
+    for (int index = 0; index < MEMS; index++) begin
+      pick_scrub |= pick[index] && report_scrub_r[index];
+      pick_row |= report_row_r[index] & {ROW_W{pick[index]}};
+      pick_mem_id |= MEM_ID_W'(index) & {MEM_ID_W{pick[index]}};
+      reports += LOST_W'(report_valid_r[index]) + LOST_W'(report_clash_r[index]);
+    end
+  end
+
+  logic winner_valid_r;
+  logic winner_uncorrectable_r;
+  logic winner_scrub_r;
+  logic [MEM_ID_W-1:0] winner_mem_id_r;
+  logic [ROW_W-1:0] winner_row_r;
+  logic [LOST_W-1:0] lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      winner_valid_r <= 1'b0;
+      winner_uncorrectable_r <= 1'b0;
+      lost_r <= '0;
+    end else begin
+      winner_valid_r <= |report_valid_r;
+      winner_uncorrectable_r <= |uncorrectable_valid;
+      lost_r <= reports - LOST_W'(|report_valid_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    winner_scrub_r  <= pick_scrub;
+    winner_mem_id_r <= pick_mem_id;
+    winner_row_r    <= pick_row;
+  end
+
+  // stage 3: corrected errors
+  logic corr_last_valid_r;
+  logic [MEM_ID_W-1:0] corr_last_mem_id_r;
+  logic [ROW_W-1:0] corr_last_row_r;
+  logic corrected_r;
+  logic repair_valid_r;
+  logic [MEM_ID_W-1:0] repair_mem_id_r;
+  logic [ROW_W-1:0] repair_row_r;
+  logic winner_corrected;
+  logic repeat_last;
+
+  assign winner_corrected = winner_valid_r && !winner_uncorrectable_r;
+  assign repeat_last = corr_last_valid_r && corr_last_mem_id_r == winner_mem_id_r &&
+      corr_last_row_r == winner_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_last_valid_r <= 1'b0;
+      corr_last_mem_id_r <= '0;
+      corr_last_row_r <= '0;
+      corrected_r <= 1'b0;
+      repair_valid_r <= 1'b0;
+    end else begin
+      corrected_r <= winner_corrected && !repeat_last;
+      repair_valid_r <= winner_corrected;
+      if (winner_corrected && !repeat_last) begin
+        corr_last_valid_r <= 1'b1;
+        corr_last_mem_id_r <= winner_mem_id_r;
+        corr_last_row_r <= winner_row_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (winner_corrected) begin
+      repair_mem_id_r <= winner_mem_id_r;
+      repair_row_r <= winner_row_r;
+    end
+  end
+
+  assign o_repair_valid = repair_valid_r;
+  assign o_repair_mem_id = repair_mem_id_r;
+  assign o_repair_row = repair_row_r;
+  assign o_corrected = corrected_r;
+  assign o_corr_last_valid = corr_last_valid_r;
+  assign o_corr_last_mem_id = corr_last_mem_id_r;
+  assign o_corr_last_row = corr_last_row_r;
+
+  // stage 3: uncorrectable errors into the log
+  logic log_full;
+  logic log_empty;
+  logic log_push;
+  logic log_overflow;
+  logic [ENTRY_W-1:0] log_head;
+  logic [LOG_COUNT_W-1:0] log_count;
+  logic uncorrectable_r;
+  logic overflow_r;
+  logic lost_report_r;
+  logic [15:0] ue_lost_r;
+
+  assign log_push = winner_valid_r && winner_uncorrectable_r && !log_full;
+  assign log_overflow = winner_valid_r && winner_uncorrectable_r && log_full;
+
+  sk_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(LOG_DEPTH)
+  ) u_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (log_push),
+      .i_data ({winner_scrub_r, winner_mem_id_r, winner_row_r}),
+      .o_full (log_full),
+      .i_pop  (i_ue_pop && !log_empty),
+      .o_data (log_head),
+      .o_empty(log_empty),
+      .o_count(log_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uncorrectable_r <= 1'b0;
+      overflow_r <= 1'b0;
+      lost_report_r <= 1'b0;
+      ue_lost_r <= '0;
+    end else begin
+      uncorrectable_r <= winner_valid_r && winner_uncorrectable_r;
+      overflow_r <= log_overflow;
+      lost_report_r <= (lost_r != '0);
+      if (log_overflow && ue_lost_r != '1) ue_lost_r <= ue_lost_r + 1'b1;
+    end
+  end
+
+  assign o_ue_head_valid = !log_empty;
+  assign {o_ue_head_scrub, o_ue_head_mem_id, o_ue_head_row} = log_empty ? '0 : log_head;
+  assign o_ue_count = 4'(log_count);
+  assign o_ue_lost = ue_lost_r;
+  assign o_uncorrectable = uncorrectable_r;
+  assign o_log_overflow = overflow_r;
+  assign o_lost_report = lost_report_r;
+
+  logic [LOST_W-1:0] lost_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lost_count_r <= '0;
+    else lost_count_r <= lost_r;
+  end
+
+  assign o_lost_count = lost_count_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  for (genvar index = 0; index < MEMS; index++) begin : g_check
+    a_key_id :
+    assert property (disable iff (!i_rst_n)
+        i_key_report[index].valid |-> i_key_report[index].mem_id == MEM_ID_W'(index));
+
+    a_scrub_id :
+    assert property (disable iff (!i_rst_n)
+        i_scrub_report[index].valid |-> i_scrub_report[index].mem_id == MEM_ID_W'(index));
+
+    if (!mem_exists(index)) begin : g_absent
+      a_absent_quiet :
+      assert property (disable iff (!i_rst_n)
+          !i_key_report[index].valid && !i_scrub_report[index].valid);
+    end
+  end
+
+  a_pick_onehot :
+  assert property (disable iff (!i_rst_n) $onehot0(pick) && ((|pick) == (|report_valid_r)));
+
+  a_uncorrectable_first :
+  assert property (disable iff (!i_rst_n)
+      (|uncorrectable_valid) |-> (|(pick & uncorrectable_valid)));
+
+  a_every_report_accounted :
+  assert property (disable iff (!i_rst_n) (|report_valid_r) |=> 32'(lost_r) + 1 == $past(
+      32'($countones(report_valid_r)) + 32'($countones(report_clash_r))
+  ));
+`endif
+
+endmodule

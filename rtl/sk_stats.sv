@@ -1,0 +1,360 @@
+module sk_stats
+  import sk_pkg::*;
+#(
+    parameter int RULES = 32768,
+    parameter int PACKET_W = 32,
+    parameter int BYTE_W = 40
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    output logic                         o_init_done,
+    input  stats_event_t                 i_stats,
+    input  logic                         i_snap,
+    // rule IDs wrap at RULES, so small builds drop the upper bits
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic         [RULE_ID_W-1:0] i_snap_rule,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                         o_snap_busy,
+    output logic                         o_snap_valid,
+    output logic         [ PACKET_W-1:0] o_snap_packets,
+    output logic         [   BYTE_W-1:0] o_snap_bytes,
+    output logic         [          1:0] o_snap_flags,
+    output logic                         o_saturated
+);
+
+  localparam int RULE_BITS = $clog2(RULES);
+  localparam int FLAGS_W = 2;
+  localparam int FLAG_PACKETS = 0;
+  localparam int FLAG_BYTES = 1;
+  localparam int COUNTER_W = FLAGS_W + BYTE_W + PACKET_W;
+  localparam int LENGTH_W = 16;
+  localparam int SUM_W = ((BYTE_W > LENGTH_W) ? BYTE_W : LENGTH_W) + 1;
+  localparam int FORWARDS = 3;
+  localparam logic [RULE_BITS-1:0] LAST_RULE = RULE_BITS'(RULES - 1);
+  localparam logic [PACKET_W-1:0] PACKET_MAX = '1;
+  localparam logic [BYTE_W-1:0] BYTE_MAX = '1;
+
+  // initialization sweep
+  logic init_done_r;
+  logic [RULE_BITS-1:0] init_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      init_row_r  <= '0;
+    end else if (!init_done_r) begin
+      init_done_r <= (init_row_r == LAST_RULE);
+      init_row_r  <= init_row_r + 1'b1;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // input register
+  logic in_valid_r;
+  logic [RULE_BITS-1:0] in_rule_r;
+  logic [LENGTH_W-1:0] in_length_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) in_valid_r <= 1'b0;
+    else in_valid_r <= i_stats.valid && init_done_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_stats.valid) begin
+      in_rule_r   <= i_stats.rule_id[RULE_BITS-1:0];
+      in_length_r <= i_stats.frame_length;
+    end
+  end
+
+  // snapshot request waits for a cycle without an update
+  logic snap_pending_r;
+  logic [RULE_BITS-1:0] snap_rule_r;
+  logic issue_update;
+  logic issue_snap;
+  logic issue;
+  logic [RULE_BITS-1:0] issue_rule;
+
+  assign issue_update = in_valid_r;
+  assign issue_snap = snap_pending_r && init_done_r && !in_valid_r;
+  assign issue = issue_update || issue_snap;
+  assign issue_rule = in_valid_r ? in_rule_r : snap_rule_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_pending_r <= 1'b0;
+      snap_rule_r <= '0;
+    end else if (i_snap) begin
+      snap_pending_r <= 1'b1;
+      snap_rule_r <= i_snap_rule[RULE_BITS-1:0];
+    end else if (issue_snap) begin
+      snap_pending_r <= 1'b0;
+    end
+  end
+
+  // counter ram
+  logic ram_we;
+  logic [RULE_BITS-1:0] ram_waddr;
+  logic [COUNTER_W-1:0] ram_wdata;
+  logic [COUNTER_W-1:0] ram_rdata;
+
+  logic s3_valid_r;
+  logic [RULE_BITS-1:0] s3_rule_r;
+  logic [COUNTER_W-1:0] s3_row_r;
+  logic s3_saturated_r;
+
+  assign ram_we = !init_done_r || s3_valid_r;
+  assign ram_waddr = init_done_r ? s3_rule_r : init_row_r;
+  assign ram_wdata = init_done_r ? s3_row_r : '0;
+
+  sk_ram_1r1w #(
+      .DEPTH(RULES),
+      .WIDTH(COUNTER_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_re   (issue),
+      .i_raddr(issue_rule),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
+  );
+
+  // stage 1: read, and compare with every write the read cannot see
+  logic s1_valid_r;
+  logic s1_snap_r;
+  logic [RULE_BITS-1:0] s1_rule_r;
+  logic [LENGTH_W-1:0] s1_length_r;
+
+  logic s2_valid_r;
+  logic s2_snap_r;
+  logic [RULE_BITS-1:0] s2_rule_r;
+  logic [LENGTH_W-1:0] s2_length_r;
+  logic [COUNTER_W-1:0] s2_stored_r;
+  logic [FORWARDS-1:0] s2_forward_r;
+
+  logic written1_valid_r;
+  logic [RULE_BITS-1:0] written1_rule_r;
+  logic [COUNTER_W-1:0] written1_row_r;
+  logic [COUNTER_W-1:0] written2_row_r;
+
+  logic [FORWARDS-1:0] forward;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_snap_r  <= 1'b0;
+    end else begin
+      s1_valid_r <= issue;
+      s1_snap_r  <= issue_snap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      s1_rule_r   <= issue_rule;
+      s1_length_r <= in_length_r;
+    end
+  end
+
+  // a read returns the row as it was before the three writes that follow it
+  assign forward[0] = s2_valid_r && (s2_rule_r == s1_rule_r);
+  assign forward[1] = s3_valid_r && (s3_rule_r == s1_rule_r);
+  assign forward[2] = written1_valid_r && (written1_rule_r == s1_rule_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_snap_r <= 1'b0;
+      s2_forward_r <= '0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+      s2_snap_r <= s1_snap_r;
+      s2_forward_r <= s1_valid_r ? forward : '0;
+    end
+  end
+
+  // the ram output goes straight into a flop, because the tile read mux sits behind it
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r) begin
+      s2_rule_r   <= s1_rule_r;
+      s2_length_r <= s1_length_r;
+      s2_stored_r <= ram_rdata;
+    end
+  end
+
+  // stage 2: newest value, then add or clear
+  logic [COUNTER_W-1:0] current;
+  logic [PACKET_W-1:0] current_packets;
+  logic [BYTE_W-1:0] current_bytes;
+  logic [FLAGS_W-1:0] current_flags;
+  logic packet_full;
+  logic [SUM_W-1:0] byte_sum;
+  logic byte_over;
+  logic [FLAGS_W-1:0] next_flags;
+  logic [COUNTER_W-1:0] next_row;
+  logic [FLAGS_W-1:0] new_flags;
+
+  always_comb begin
+    if (s2_forward_r[0]) current = s3_row_r;
+    else if (s2_forward_r[1]) current = written1_row_r;
+    else if (s2_forward_r[2]) current = written2_row_r;
+    else current = s2_stored_r;
+  end
+
+  assign current_packets = current[0+:PACKET_W];
+  assign current_bytes = current[PACKET_W+:BYTE_W];
+  assign current_flags = current[PACKET_W+BYTE_W+:FLAGS_W];
+
+  assign packet_full = (current_packets == PACKET_MAX);
+  assign byte_sum = SUM_W'(current_bytes) + SUM_W'(s2_length_r);
+  assign byte_over = (byte_sum > SUM_W'(BYTE_MAX));
+
+  always_comb begin
+    next_flags = current_flags;
+    next_flags[FLAG_PACKETS] = current_flags[FLAG_PACKETS] || packet_full;
+    next_flags[FLAG_BYTES] = current_flags[FLAG_BYTES] || byte_over;
+    new_flags = next_flags & ~current_flags;
+
+    next_row = '0;
+    if (!s2_snap_r) begin
+      next_row[0+:PACKET_W] = packet_full ? PACKET_MAX : current_packets + 1'b1;
+      next_row[PACKET_W+:BYTE_W] = byte_over ? BYTE_MAX : byte_sum[BYTE_W-1:0];
+      next_row[PACKET_W+BYTE_W+:FLAGS_W] = next_flags;
+    end
+  end
+
+  // stage 3: write back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+      s3_saturated_r <= 1'b0;
+      written1_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+      s3_saturated_r <= s2_valid_r && !s2_snap_r && (|new_flags);
+      written1_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      s3_rule_r <= s2_rule_r;
+      s3_row_r  <= next_row;
+    end
+    if (s3_valid_r) begin
+      written1_rule_r <= s3_rule_r;
+      written1_row_r  <= s3_row_r;
+    end
+    if (written1_valid_r) written2_row_r <= written1_row_r;
+  end
+
+  assign o_saturated = s3_saturated_r;
+
+  // snapshot registers
+  logic snap_valid_r;
+  logic [PACKET_W-1:0] snap_packets_r;
+  logic [BYTE_W-1:0] snap_bytes_r;
+  logic [FLAGS_W-1:0] snap_flags_r;
+  logic snap_done;
+
+  assign snap_done = s2_valid_r && s2_snap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_valid_r   <= 1'b0;
+      snap_packets_r <= '0;
+      snap_bytes_r   <= '0;
+      snap_flags_r   <= '0;
+    end else if (snap_done) begin
+      snap_valid_r   <= 1'b1;
+      snap_packets_r <= current_packets;
+      snap_bytes_r   <= current_bytes;
+      snap_flags_r   <= current_flags;
+    end else if (i_snap) begin
+      snap_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_snap_busy = snap_pending_r || (s1_valid_r && s1_snap_r) || (s2_valid_r && s2_snap_r);
+  assign o_snap_valid = snap_valid_r;
+  assign o_snap_packets = snap_packets_r;
+  assign o_snap_bytes = snap_bytes_r;
+  assign o_snap_flags = snap_flags_r;
+
+  if (RULES < 2 || RULES != (1 << RULE_BITS)) begin : g_rules_check
+    $error("statistics need a power-of-two rule count, not %0d", RULES);
+  end
+
+  if (RULE_BITS > RULE_ID_W) begin : g_rule_id_check
+    $error("%0d rules do not fit a %0d-bit rule ID", RULES, RULE_ID_W);
+  end
+
+`ifndef SYNTHESIS
+  // counters in the order operations enter the pipeline
+  logic [COUNTER_W-1:0] shadow_r[RULES];
+  logic [COUNTER_W-1:0] shadow_next;
+  logic [COUNTER_W-1:0] expected1_r;
+  logic [COUNTER_W-1:0] expected2_r;
+  logic [COUNTER_W-1:0] expected_snap_r;
+
+  always_comb begin
+    longint unsigned packets;
+    longint unsigned bytes;
+    logic [FLAGS_W-1:0] flags;
+    packets = longint'(shadow_r[in_rule_r][0+:PACKET_W]) + 1;
+    bytes   = longint'(shadow_r[in_rule_r][PACKET_W+:BYTE_W]) + longint'(in_length_r);
+    flags   = shadow_r[in_rule_r][PACKET_W+BYTE_W+:FLAGS_W];
+    if (packets > longint'(PACKET_MAX)) begin
+      packets = longint'(PACKET_MAX);
+      flags[FLAG_PACKETS] = 1'b1;
+    end
+    if (bytes > longint'(BYTE_MAX)) begin
+      bytes = longint'(BYTE_MAX);
+      flags[FLAG_BYTES] = 1'b1;
+    end
+    shadow_next = {flags, BYTE_W'(bytes), PACKET_W'(packets)};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int rule = 0; rule < RULES; rule++) shadow_r[rule] <= '0;
+    end else if (issue_update) begin
+      shadow_r[in_rule_r] <= shadow_next;
+    end else if (issue_snap) begin
+      shadow_r[snap_rule_r] <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) expected1_r <= shadow_r[issue_rule];
+    if (s1_valid_r) expected2_r <= expected1_r;
+    if (issue_snap) expected_snap_r <= shadow_r[snap_rule_r];
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_update_after_init :
+  assert property (disable iff (!i_rst_n) i_stats.valid |-> init_done_r);
+
+  a_snap_when_idle :
+  assert property (disable iff (!i_rst_n) i_snap |-> !o_snap_busy);
+
+  a_one_snapshot :
+  assert property (disable iff (!i_rst_n) $onehot0(
+      {snap_pending_r, s1_valid_r && s1_snap_r, s2_valid_r && s2_snap_r}
+  ));
+
+  a_forward_current :
+  assert property (disable iff (!i_rst_n) s2_valid_r |-> current == expected2_r);
+
+  a_snapshot_counts :
+  assert property (disable iff (!i_rst_n) snap_done |=> o_snap_valid && {
+      o_snap_flags, o_snap_bytes, o_snap_packets} == expected_snap_r);
+
+  a_init_done_held :
+  assert property (disable iff (!i_rst_n) o_init_done |=> o_init_done);
+`endif
+
+endmodule
