@@ -172,7 +172,12 @@ module sk_csr
   logic [RESP_W-1:0] bresp_r;
   logic commit_wait_r;
   logic bounds_wait_r;
-  logic load_wait_r;
+
+  // write taken at the handshake, decoded in the next cycle
+  logic write_valid_r;
+  logic [WORD_W-1:0] write_word_r;
+  logic [DATA_W-1:0] write_data_r;
+  logic [STROBE_W-1:0] write_strobe_r;
 
   // staged and selected values
   logic [INT_BITS-1:0] int_status_r;
@@ -188,20 +193,6 @@ module sk_csr
   commit_code_e commit_code_r;
   logic [HALF_W-1:0] commit_refusals_r;
 
-  // commands, valid in the cycle after the handshake
-  logic desc_write_r;
-  logic [PROFILE_W-1:0] desc_profile_r;
-  logic [TREE_W-1:0] desc_tree_r;
-  default_write_t default_write_r;
-  fail_write_t fail_write_r;
-  commit_req_t commit_req_r;
-  logic bounds_write_r;
-  bounds_t bounds_value_r;
-  logic spill_load_r;
-  logic [SPILL_INDEX_W-1:0] load_entry_r;
-  logic [PROFILE_W-1:0] load_owner_r;
-  spill_disarm_t spill_disarm_r;
-
   // read channel state
   logic ar_valid_r;
   logic [CSR_ADDR_W-1:0] ar_addr_r;
@@ -213,35 +204,23 @@ module sk_csr
   logic write_fire;
   reg_e write_reg;
   logic write_full;
+  logic commit_wait;
+  logic bounds_wait;
   logic commit_done;
   logic commit_refused;
   logic [RESP_W-1:0] commit_resp;
   logic region_selected;
 
-  // write handshake, AW and W together
-  assign write_slot_free = !commit_wait_r && !bounds_wait_r && !load_wait_r &&
-      (!bvalid_r || i_csr_bready);
-  assign o_csr_awready = i_rst_n && i_csr_awvalid && i_csr_wvalid && write_slot_free;
-  assign o_csr_wready = o_csr_awready;
-  assign write_fire = o_csr_awready;
-
-  assign write_reg = decode(i_csr_awaddr[CSR_ADDR_W-1:WORD_LSB]);
-  assign write_full = i_csr_wstrb == {STROBE_W{1'b1}};
   assign region_selected = 32'(region_index_r) < REGIONS && 32'(region_pipeline_r) < TREES &&
       region_mem_r <= MEM_ACTION;
-
-  // commit response, offered in the cycle it arrives
-  assign commit_done = commit_wait_r && i_commit_rsp.valid;
-  assign commit_refused = commit_done && i_commit_rsp.code != COMMIT_OK;
-  assign commit_resp = commit_refused ? RESP_SLVERR : RESP_OKAY;
-
-  assign o_csr_bvalid = i_rst_n && (bvalid_r || commit_done);
-  assign o_csr_bresp = commit_done ? commit_resp : bresp_r;
 
   // write decode
   logic write_accept;
   logic [RESP_W-1:0] write_resp;
   logic write_immediate;
+
+  assign write_reg  = decode(write_word_r);
+  assign write_full = write_strobe_r == {STROBE_W{1'b1}};
 
   always_comb begin
     write_accept = 1'b0;
@@ -267,20 +246,73 @@ module sk_csr
           write_immediate = 1'b0;
         end
         REG_DESC_WRITE: begin
-          write_accept = profile_in_range(i_csr_wdata[PROFILE_W-1:0]) &&
-              32'(i_csr_wdata[TREE_LSB+:TREE_W]) < TREES;
+          write_accept = profile_in_range(write_data_r[PROFILE_W-1:0]) &&
+              32'(write_data_r[TREE_LSB+:TREE_W]) < TREES;
           write_resp = write_accept ? RESP_OKAY : RESP_SLVERR;
         end
         REG_SPILL_DISARM: begin
-          write_accept = 32'(i_csr_wdata[SPILL_INDEX_W-1:0]) < SPILL;
+          write_accept = 32'(write_data_r[SPILL_INDEX_W-1:0]) < SPILL;
           write_resp   = write_accept ? RESP_OKAY : RESP_SLVERR;
         end
         REG_DEFAULT_ACTION: begin
-          write_accept = profile_in_range(i_csr_awaddr[WORD_LSB+:PROFILE_W]);
+          write_accept = profile_in_range(write_word_r[PROFILE_W-1:0]);
           write_resp   = write_accept ? RESP_OKAY : RESP_SLVERR;
         end
         default: write_accept = 1'b1;
       endcase
+    end
+  end
+
+  // the decoded write executes in the cycle after its handshake, every time
+  logic write_done;
+  logic write_response;
+  logic commit_start;
+  logic bounds_start;
+  logic load_start;
+
+  assign write_done = write_valid_r && write_accept;
+  assign write_response = write_valid_r && write_immediate;
+  assign commit_start = write_done && write_reg == REG_COMMIT;
+  assign bounds_start = write_done && write_reg == REG_REGION_BOUNDS;
+  assign load_start = write_done && write_reg == REG_SPILL_LOAD;
+
+  // a command in the decode cycle already counts as waiting
+  assign commit_wait = commit_wait_r || commit_start;
+  assign bounds_wait = bounds_wait_r || bounds_start;
+
+  // commit response, offered in the cycle it arrives
+  assign commit_done = commit_wait && i_commit_rsp.valid;
+  assign commit_refused = commit_done && i_commit_rsp.code != COMMIT_OK;
+  assign commit_resp = commit_refused ? RESP_SLVERR : RESP_OKAY;
+
+  logic b_pending;
+  assign b_pending = bvalid_r || write_response;
+
+  assign o_csr_bvalid = i_rst_n && (b_pending || commit_done);
+  assign o_csr_bresp = commit_done ? commit_resp : write_response ? write_resp : bresp_r;
+
+  // write handshake, AW and W together, only when the decode cycle cannot stall
+  assign write_slot_free = !commit_wait && !bounds_wait && !load_start &&
+      (!b_pending || i_csr_bready);
+  assign o_csr_awready = i_rst_n && i_csr_awvalid && i_csr_wvalid && write_slot_free;
+  assign o_csr_wready = o_csr_awready;
+  assign write_fire = o_csr_awready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) write_valid_r <= 1'b0;
+    else write_valid_r <= write_fire;
+  end
+
+  // reset as well, so the commands taken from these are known from reset on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_word_r   <= '0;
+      write_data_r   <= '0;
+      write_strobe_r <= '0;
+    end else if (write_fire) begin
+      write_word_r   <= i_csr_awaddr[CSR_ADDR_W-1:WORD_LSB];
+      write_data_r   <= i_csr_wdata;
+      write_strobe_r <= i_csr_wstrb;
     end
   end
 
@@ -289,38 +321,22 @@ module sk_csr
   logic [RESP_W-1:0] bresp_nxt;
   logic commit_wait_nxt;
   logic bounds_wait_nxt;
-  logic load_wait_nxt;
 
   always_comb begin
-    bvalid_nxt = bvalid_r && !i_csr_bready;
-    bresp_nxt = bresp_r;
-    commit_wait_nxt = commit_wait_r && !i_commit_rsp.valid;
-    bounds_wait_nxt = bounds_wait_r && !i_bounds_done;
-    load_wait_nxt = 1'b0;
+    bvalid_nxt = (b_pending || commit_done) && !i_csr_bready;
+    bresp_nxt = o_csr_bresp;
+    commit_wait_nxt = commit_wait && !i_commit_rsp.valid;
+    bounds_wait_nxt = bounds_wait && !i_bounds_done;
 
-    if (commit_done && !i_csr_bready) begin
-      bvalid_nxt = 1'b1;
-      bresp_nxt  = commit_resp;
-    end
-
-    if (bounds_wait_r && i_bounds_done) begin
+    if (bounds_wait && i_bounds_done) begin
       bvalid_nxt = 1'b1;
       bresp_nxt  = i_bounds_ok ? RESP_OKAY : RESP_SLVERR;
     end
 
-    if (load_wait_r) begin
+    // the spill bank answers a load in the cycle it sees it
+    if (load_start) begin
       bvalid_nxt = 1'b1;
       bresp_nxt  = i_spill_load_ok ? RESP_OKAY : RESP_SLVERR;
-    end
-
-    if (write_fire) begin
-      if (write_immediate) begin
-        bvalid_nxt = 1'b1;
-        bresp_nxt  = write_resp;
-      end
-      commit_wait_nxt = write_accept && write_reg == REG_COMMIT;
-      bounds_wait_nxt = write_accept && write_reg == REG_REGION_BOUNDS;
-      load_wait_nxt   = write_accept && write_reg == REG_SPILL_LOAD;
     end
   end
 
@@ -330,124 +346,94 @@ module sk_csr
       bresp_r <= RESP_OKAY;
       commit_wait_r <= 1'b0;
       bounds_wait_r <= 1'b0;
-      load_wait_r <= 1'b0;
     end else begin
       bvalid_r <= bvalid_nxt;
       bresp_r <= bresp_nxt;
       commit_wait_r <= commit_wait_nxt;
       bounds_wait_r <= bounds_wait_nxt;
-      load_wait_r <= load_wait_nxt;
     end
   end
 
-  // register writes
-  logic write_done;
-  assign write_done = write_fire && write_accept;
+  // The selection, interrupt and descriptor data registers are written at the
+  // handshake from a decode of their own address, because the units, the
+  // interrupt and the read port see them in the next cycle.
+  logic [WORD_W-1:0] port_word;
+  logic port_write;
+
+  assign port_word  = i_csr_awaddr[CSR_ADDR_W-1:WORD_LSB];
+  assign port_write = write_fire && i_csr_wstrb == {STROBE_W{1'b1}};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      int_enable_r <= '0;
       desc_low_r <= '0;
       desc_high_r <= '0;
       region_index_r <= '0;
       region_pipeline_r <= '0;
       region_mem_r <= '0;
       spill_select_r <= '0;
+    end else if (port_write) begin
+      if (word_is(port_word, CSR_DESC_DATA0)) desc_low_r <= i_csr_wdata;
+      if (word_is(port_word, CSR_DESC_DATA1)) desc_high_r <= i_csr_wdata[DESC_HIGH_W-1:0];
+      if (word_is(port_word, CSR_REGION_SELECT)) begin
+        region_index_r <= i_csr_wdata[REGION_W-1:0];
+        region_pipeline_r <= i_csr_wdata[TREE_LSB+:TREE_W];
+        region_mem_r <= i_csr_wdata[MEM_LSB+:MEM_W];
+      end
+      if (word_is(port_word, CSR_SPILL_SELECT)) spill_select_r <= i_csr_wdata[SPILL_INDEX_W-1:0];
+    end
+  end
+
+  // spill staging words, from the decoded write
+  logic [STAGE_INDEX_W-1:0] stage_index;
+  logic stage_write;
+
+  assign stage_index = write_word_r[STAGE_INDEX_W-1:0];
+  assign stage_write = write_done && write_reg == REG_SPILL_STAGE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       for (int word = 0; word < SPILL_STAGE_WORDS; word++) spill_stage_r[word] <= '0;
-    end else if (write_done) begin
-      unique case (write_reg)
-        REG_INT_ENABLE: int_enable_r <= i_csr_wdata[INT_BITS-1:0] & INT_IMPLEMENTED;
-        REG_DESC_DATA0: desc_low_r <= i_csr_wdata;
-        REG_DESC_DATA1: desc_high_r <= i_csr_wdata[DESC_HIGH_W-1:0];
-        REG_REGION_SELECT: begin
-          region_index_r <= i_csr_wdata[REGION_W-1:0];
-          region_pipeline_r <= i_csr_wdata[TREE_LSB+:TREE_W];
-          region_mem_r <= i_csr_wdata[MEM_LSB+:MEM_W];
-        end
-        REG_SPILL_STAGE: spill_stage_r[i_csr_awaddr[WORD_LSB+:STAGE_INDEX_W]] <= i_csr_wdata;
-        REG_SPILL_SELECT: spill_select_r <= i_csr_wdata[SPILL_INDEX_W-1:0];
-        default: ;
-      endcase
+    end else if (stage_write) begin
+      spill_stage_r[stage_index] <= write_data_r;
     end
   end
 
-  // commands
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      desc_write_r <= 1'b0;
-      default_write_r.valid <= 1'b0;
-      fail_write_r.valid <= 1'b0;
-      commit_req_r.valid <= 1'b0;
-      bounds_write_r <= 1'b0;
-      spill_load_r <= 1'b0;
-      spill_disarm_r.valid <= 1'b0;
-    end else begin
-      desc_write_r <= write_done && write_reg == REG_DESC_WRITE;
-      default_write_r.valid <= write_done && write_reg == REG_DEFAULT_ACTION;
-      fail_write_r.valid <= write_done && write_reg == REG_FAIL_ACTION;
-      commit_req_r.valid <= write_done && write_reg == REG_COMMIT;
-      bounds_write_r <= write_done && write_reg == REG_REGION_BOUNDS;
-      spill_load_r <= write_done && write_reg == REG_SPILL_LOAD;
-      spill_disarm_r.valid <= write_done && write_reg == REG_SPILL_DISARM;
-    end
-  end
-
-  // command fields are reset as well, so the unit outputs are known from reset on
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      desc_profile_r <= '0;
-      desc_tree_r <= '0;
-      default_write_r.profile <= '0;
-      default_write_r.action <= ACTION_RESET;
-      fail_write_r.action <= ACTION_RESET;
-      commit_req_r.profile <= '0;
-      commit_req_r.tree_mask <= '0;
-      commit_req_r.spill <= 1'b0;
-      bounds_value_r <= BOUNDS_EMPTY;
-      load_entry_r <= '0;
-      load_owner_r <= '0;
-      spill_disarm_r.entry <= '0;
-    end else if (write_done) begin
-      desc_profile_r <= i_csr_wdata[PROFILE_W-1:0];
-      desc_tree_r <= i_csr_wdata[TREE_LSB+:TREE_W];
-      default_write_r.profile <= i_csr_awaddr[WORD_LSB+:PROFILE_W];
-      default_write_r.action <= i_csr_wdata[ACTION_DATA_W-1:0];
-      fail_write_r.action <= i_csr_wdata[ACTION_DATA_W-1:0];
-      commit_req_r.profile <= i_csr_wdata[PROFILE_W-1:0];
-      commit_req_r.tree_mask <= i_csr_wdata[TREE_LSB+:MAX_TREES];
-      commit_req_r.spill <= i_csr_wdata[SPILL_FLAG];
-      bounds_value_r <= i_csr_wdata;
-      load_entry_r <= i_csr_wdata[SPILL_INDEX_W-1:0];
-      load_owner_r <= i_csr_wdata[OWNER_LSB+:PROFILE_W];
-      spill_disarm_r.entry <= i_csr_wdata[SPILL_INDEX_W-1:0];
-    end
-  end
-
-  // staged values are stable until the command's response, so they feed the commands directly
+  // commands, valid in the decode cycle
   always_comb begin
-    o_desc_write.valid = desc_write_r;
-    o_desc_write.profile = desc_profile_r;
-    o_desc_write.tree = desc_tree_r;
+    o_desc_write.valid = write_done && write_reg == REG_DESC_WRITE;
+    o_desc_write.profile = write_data_r[PROFILE_W-1:0];
+    o_desc_write.tree = write_data_r[TREE_LSB+:TREE_W];
     o_desc_write.descriptor = {desc_high_r, desc_low_r};
 
-    o_bounds_write.valid = bounds_write_r;
+    o_default_write.valid = write_done && write_reg == REG_DEFAULT_ACTION;
+    o_default_write.profile = write_word_r[PROFILE_W-1:0];
+    o_default_write.action = write_data_r[ACTION_DATA_W-1:0];
+
+    o_fail_write.valid = write_done && write_reg == REG_FAIL_ACTION;
+    o_fail_write.action = write_data_r[ACTION_DATA_W-1:0];
+
+    o_commit_req.valid = commit_start;
+    o_commit_req.profile = write_data_r[PROFILE_W-1:0];
+    o_commit_req.tree_mask = write_data_r[TREE_LSB+:MAX_TREES];
+    o_commit_req.spill = write_data_r[SPILL_FLAG];
+
+    o_bounds_write.valid = bounds_start;
     o_bounds_write.pipeline = region_pipeline_r;
     o_bounds_write.region = region_index_r;
     o_bounds_write.mem = mem_e'(region_mem_r);
-    o_bounds_write.bounds = bounds_value_r;
+    o_bounds_write.bounds = write_data_r;
 
-    o_spill_load.valid = spill_load_r;
-    o_spill_load.entry = load_entry_r;
-    o_spill_load.owner = load_owner_r;
+    o_spill_load.valid = load_start;
+    o_spill_load.entry = write_data_r[SPILL_INDEX_W-1:0];
+    o_spill_load.owner = write_data_r[OWNER_LSB+:PROFILE_W];
     for (int word = 0; word < SPILL_STAGE_WORDS; word++) begin
       o_spill_load.data[word*DATA_W+:DATA_W] = spill_stage_r[word];
     end
+
+    o_spill_disarm.valid = write_done && write_reg == REG_SPILL_DISARM;
+    o_spill_disarm.entry = write_data_r[SPILL_INDEX_W-1:0];
   end
 
-  assign o_default_write = default_write_r;
-  assign o_fail_write = fail_write_r;
-  assign o_commit_req = commit_req_r;
-  assign o_spill_disarm = spill_disarm_r;
   assign o_region_pipeline = region_pipeline_r;
   assign o_region_index = region_index_r;
   assign o_region_mem = mem_e'(region_mem_r);
@@ -474,18 +460,20 @@ module sk_csr
     int_set = '0;
     int_set[INT_COMMIT_REFUSED] = commit_refused;
     int_set[INT_IMAGE_ERROR] = i_image_error;
-    int_clear = (write_done && write_reg == REG_INT_STATUS) ? i_csr_wdata[INT_BITS-1:0] : '0;
+    int_clear = (port_write && word_is(port_word, CSR_INT_STATUS)) ? i_csr_wdata[INT_BITS-1:0] : '0;
     int_status_nxt = ((int_status_r & ~int_clear) | int_set) & INT_IMPLEMENTED;
-    int_enable_nxt = (write_done && write_reg == REG_INT_ENABLE) ?
+    int_enable_nxt = (port_write && word_is(port_word, CSR_INT_ENABLE)) ?
         i_csr_wdata[INT_BITS-1:0] & INT_IMPLEMENTED : int_enable_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       int_status_r <= '0;
+      int_enable_r <= '0;
       irq_r <= 1'b0;
     end else begin
       int_status_r <= int_status_nxt;
+      int_enable_r <= int_enable_nxt;
       irq_r <= |(int_status_nxt & int_enable_nxt);
     end
   end
@@ -524,7 +512,7 @@ module sk_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
+      ar_valid_r <= '0;
     end else if (read_fire) begin
       ar_valid_r <= 1'b1;
     end else if (read_advance) begin
@@ -541,12 +529,21 @@ module sk_csr
   reg_e read_reg;
   logic [DATA_W-1:0] read_data;
   logic [RESP_W-1:0] read_resp;
+  logic [STAGE_INDEX_W-1:0] read_stage_index;
+  logic read_pending;
 
   assign read_reg = decode(ar_addr_r[CSR_ADDR_W-1:WORD_LSB]);
+  assign read_stage_index = ar_addr_r[WORD_LSB+:STAGE_INDEX_W];
+
+  // a staging word being written in this cycle is forwarded, so a read sees every earlier write
+  logic [DATA_W-1:0] stage_word;
+  assign stage_word = (stage_write && stage_index == read_stage_index) ? write_data_r :
+      spill_stage_r[read_stage_index];
 
   always_comb begin
     read_data = '0;
     read_resp = RESP_OKAY;
+    read_pending = 1'b0;
     unique case (read_reg)
       REG_NONE: read_resp = RESP_DECERR;
       REG_ID: read_data = ID_VALUE;
@@ -587,12 +584,12 @@ module sk_csr
         if (region_selected) begin
           read_data[$bits(region_state_e)-1:0] = (i_region_state == REGION_RETIRING) ?
               REGION_DRAINING : i_region_state;
-          read_data[UPPER_LSB+:HALF_W] = i_region_pending;
+          read_pending = 1'b1;
         end else begin
           read_resp = RESP_SLVERR;
         end
       end
-      REG_SPILL_STAGE: read_data = spill_stage_r[ar_addr_r[WORD_LSB+:STAGE_INDEX_W]];
+      REG_SPILL_STAGE: read_data = stage_word;
       REG_SPILL_SELECT: read_data[SPILL_INDEX_W-1:0] = spill_select_r;
       REG_SPILL_STATE: begin
         if (32'(spill_select_r) < SPILL) read_data = i_spill_state;
@@ -622,15 +619,44 @@ module sk_csr
     end
   end
 
+  logic read_capture;
+  assign read_capture = ar_valid_r && read_advance;
+
   always_ff @(posedge i_clk) begin
-    if (ar_valid_r && read_advance) begin
+    if (read_capture) begin
       rdata_r <= read_data;
       rresp_r <= read_resp;
     end
   end
 
+  // The pending row count comes late from the update unit's adder, so it is
+  // sampled every cycle without an enable and joins the data after the
+  // register. A second register holds it while the read waits for RREADY.
+  logic pending_select_r;
+  logic pending_fresh_r;
+  logic [HALF_W-1:0] pending_sample_r;
+  logic [HALF_W-1:0] pending_hold_r;
+  logic [HALF_W-1:0] pending_read;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_select_r <= 1'b0;
+      pending_fresh_r  <= 1'b0;
+    end else begin
+      if (read_capture) pending_select_r <= read_pending;
+      pending_fresh_r <= read_capture;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_sample_r <= i_region_pending;
+    if (pending_fresh_r) pending_hold_r <= pending_sample_r;
+  end
+
+  assign pending_read = pending_fresh_r ? pending_sample_r : pending_hold_r;
+
   assign o_csr_rvalid = i_rst_n && rvalid_r;
-  assign o_csr_rdata  = rdata_r;
+  assign o_csr_rdata  = rdata_r | {pending_read & {HALF_W{pending_select_r}}, HALF_W'(0)};
   assign o_csr_rresp  = rresp_r;
 
 `ifndef SYNTHESIS
@@ -658,7 +684,10 @@ module sk_csr
   ));
 
   a_one_b_outstanding :
-  assert property ($onehot0({bvalid_r, commit_wait_r, bounds_wait_r, load_wait_r}));
+  assert property ($onehot0({b_pending, commit_wait, bounds_wait, load_start}));
+
+  a_decode_never_stalls :
+  assert property (write_valid_r |-> !bvalid_r && !commit_wait_r && !bounds_wait_r);
 
   a_commit_rsp_expected :
   assert property (i_commit_rsp.valid |-> commit_wait_r);
@@ -666,9 +695,9 @@ module sk_csr
   a_bounds_done_expected :
   assert property (i_bounds_done |-> bounds_wait_r);
 
-  // commits
+  // commits, with B at most 8 cycles after the handshake
   a_commit_b_in_time :
-  assert property (write_fire && write_accept && write_reg == REG_COMMIT |-> ##[1:8] commit_done);
+  assert property (commit_start |-> ##[1:7] commit_done);
 
   a_no_write_before_apply :
   assert property (commit_done |=> !(o_desc_write.valid || o_default_write.valid ||

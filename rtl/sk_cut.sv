@@ -27,13 +27,37 @@ module sk_cut
 );
 
   localparam int ROW_BITS = $clog2(DEPTH);
+  localparam int HIGH_W = ROW_W - CUT_INDEX_W;
+  localparam int PREFIX_LEVELS = $clog2(CUT_INDEX_W);
+
+  // The index arrives late in the address stage, so only the low byte of the
+  // row waits for it, through a prefix carry tree. The high byte picks the
+  // base or the base plus one, both of which are ready early.
+  function automatic logic [ROW_W-1:0] add_index(logic [ROW_W-1:0] base,
+                                                 logic [CUT_INDEX_W-1:0] index);
+    logic [CUT_INDEX_W-1:0] half_sum;
+    logic [CUT_INDEX_W-1:0] carry;
+    logic [CUT_INDEX_W-1:0] chain;
+    logic [HIGH_W-1:0] high;
+    half_sum = base[CUT_INDEX_W-1:0] ^ index;
+    carry = base[CUT_INDEX_W-1:0] & index;
+    chain = half_sum;
+    for (int level = 0; level < PREFIX_LEVELS; level++) begin
+      for (int bit_index = CUT_INDEX_W - 1; bit_index >= (1 << level); bit_index--) begin
+        carry[bit_index] = carry[bit_index] | (chain[bit_index] & carry[bit_index-(1<<level)]);
+        chain[bit_index] = chain[bit_index] & chain[bit_index-(1<<level)];
+      end
+    end
+    high = carry[CUT_INDEX_W-1] ? base[ROW_W-1:CUT_INDEX_W] + 1'b1 : base[ROW_W-1:CUT_INDEX_W];
+    return {high, half_sum ^ {carry[CUT_INDEX_W-2:0], 1'b0}};
+  endfunction
 
   // address stage
   logic                act;
   logic [ROW_BITS-1:0] row;
 
   assign act = i_line_address.valid && !i_line_address.bad_key && (i_pointer.level == LEVEL);
-  assign row = ROW_BITS'(i_pointer.address + ROW_W'(i_index));
+  assign row = ROW_BITS'(add_index(i_pointer.address, i_index));
 
   // memory
   logic [CUT_DATA_W-1:0] rdata;

@@ -286,6 +286,12 @@ module sk_root
         (desc_write_hit[profile] & ~(arch_select_r[profile] ^ root_select_r[profile])) ==
         desc_write_hit[profile]);
   end
+
+  for (genvar tree = 0; tree < MAX_TREES; tree++) begin : g_desc_check
+    a_desc_with_key :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_desc[tree].valid |-> o_line.valid && !o_line.bad_key);
+  end
 `endif
 
 endmodule
