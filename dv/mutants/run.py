@@ -74,6 +74,12 @@ def run_test(copy: Path, test: str, args: argparse.Namespace) -> tuple[str, str]
         return "not-run", f"{test}: no build result, see {log}"
     if not built:
         return "not-run", f"{test}: the design does not build, see {run_dir / 'sim.log'}"
+    # a wall-clock time-out is no kill; only the testbench's cycle watchdog is
+    try:
+        if int((run_dir / "sim.rc").read_text().split()[0]) == 124:
+            return "not-run", f"{test}: wall-clock time-out, see {run_dir / 'sim.log'}"
+    except (OSError, ValueError, IndexError):
+        pass
     try:
         verdict, _, summary = (run_dir / "status").read_text().strip().partition(" ")
     except OSError:
