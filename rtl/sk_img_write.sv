@@ -400,9 +400,11 @@ module sk_img_write
 
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
+      logic [TREE_W-1:0] pipeline;
+      pipeline = entry_pipeline_r[e];
       landed_count[e] = '0;
       for (int m = 0; m < TREE_MEMS; m++) begin
-        if (i_landed[entry_pipeline_r[e]][m] && i_landed_tag[entry_pipeline_r[e]][m] == TAG_W'(e)) begin
+        if (i_landed[pipeline][m] && i_landed_tag[pipeline][m] == TAG_W'(e)) begin
           landed_count[e] = landed_count[e] + COUNT_W'(1);
         end
       end
@@ -507,10 +509,13 @@ module sk_img_write
 
   // regions with rows not yet landed, counting the burst whose AWREADY is high in this cycle
   // AWVALID must already be high then, so it is left out to keep the port off this path
+  logic taking;
+  assign taking = go_r && go_resp_r == RESP_OKAY;
+
   always_comb begin
     for (int p = 0; p < TREES; p++) begin
       for (int r = 0; r < REGIONS; r++) begin
-        o_pending[p][r] = go_r && go_resp_r == RESP_OKAY && peek_pipeline == TREE_W'(p) && peek_region == REGION_W'(r);
+        o_pending[p][r] = taking && peek_pipeline == TREE_W'(p) && peek_region == REGION_W'(r);
         for (int e = 0; e < BURSTS; e++) begin
           if (entry_valid_r[e] && entry_remaining_r[e] != '0 &&
               entry_pipeline_r[e] == TREE_W'(p) && entry_region_r[e] == REGION_W'(r)) begin

@@ -156,7 +156,8 @@ module sk_mnt_arb
   always_ff @(posedge i_clk) begin
     if (action_select) begin
       for (int w = 0; w < ACTION_WORDS; w++) begin
-        action_data_r[w*ACTION_DATA_W+:ACTION_DATA_W] <= i_beat_data[w*ACTION_STRIDE+:ACTION_DATA_W];
+        action_data_r[w*ACTION_DATA_W+:ACTION_DATA_W] <=
+            i_beat_data[w*ACTION_STRIDE+:ACTION_DATA_W];
       end
     end
   end

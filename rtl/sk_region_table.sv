@@ -167,17 +167,17 @@ module sk_region_table
 
   always_comb begin
     logic last_fits;
+    logic in_scope;
+    logic itself;
     last_fits = {1'b0, request_r.bounds.last} <= LAST_ROW[range_index(request_r.mem)];
     request_fits = pipeline_valid(request_r.pipeline) && region_valid(request_r.region) &&
         range_valid(request_r.mem) && (is_empty(request_r.bounds) || last_fits);
     request_overlap = 1'b0;
     for (int p = 0; p < TREES; p++) begin
       for (int r = 0; r < REGIONS; r++) begin
-        if ((request_r.mem == MEM_ACTION || request_r.pipeline == TREE_W'(p)) &&
-            !(request_r.pipeline == TREE_W'(p) && request_r.region == REGION_W'(r)) &&
-            overlaps(
-                request_r.bounds, view[p][r]
-            )) begin
+        in_scope = request_r.mem == MEM_ACTION || request_r.pipeline == TREE_W'(p);
+        itself   = request_r.pipeline == TREE_W'(p) && request_r.region == REGION_W'(r);
+        if (in_scope && !itself && overlaps(request_r.bounds, view[p][r])) begin
           request_overlap = 1'b1;
         end
       end

@@ -1,0 +1,264 @@
+module sk_update_tb
+  import sk_pkg::*;
+#(
+    parameter int PROFILES = 4,
+    parameter int TREES = 2,
+    parameter int LEAF_SIZE = 4,
+    parameter int RULES = 1024,
+    parameter int REGIONS = 4,
+    localparam int MEMS = MAX_TREES * TREE_MEMS + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    input logic [IMG_ID_W-1:0] i_img_awid,
+    input logic [IMG_ADDR_W-1:0] i_img_awaddr,
+    input logic [7:0] i_img_awlen,
+    input logic [2:0] i_img_awsize,
+    input logic [1:0] i_img_awburst,
+    input logic i_img_awvalid,
+    output logic o_img_awready,
+    input logic [IMG_DATA_W-1:0] i_img_wdata,
+    input logic [IMG_DATA_W/8-1:0] i_img_wstrb,
+    input logic i_img_wlast,
+    input logic i_img_wvalid,
+    output logic o_img_wready,
+    output logic [IMG_ID_W-1:0] o_img_bid,
+    output logic [1:0] o_img_bresp,
+    output logic o_img_bvalid,
+    input logic i_img_bready,
+    input logic [IMG_ID_W-1:0] i_img_arid,
+    input logic [7:0] i_img_arlen,
+    input logic i_img_arvalid,
+    output logic o_img_arready,
+    output logic [IMG_ID_W-1:0] o_img_rid,
+    output logic [IMG_DATA_W-1:0] o_img_rdata,
+    output logic [1:0] o_img_rresp,
+    output logic o_img_rlast,
+    output logic o_img_rvalid,
+    input logic i_img_rready,
+
+    // memory n is tree memory n of the pipelines in turn, the last one the action memory
+    input logic [MEMS-1:0] i_mnt_ready,
+    input logic [MEMS-1:0] i_mnt_rvalid,
+    output logic [MEMS-1:0] o_mnt_valid,
+    output logic [MEMS-1:0] o_mnt_write,
+    output logic [MEMS*ROW_W-1:0] o_mnt_row,
+    output logic [MEMS*MAX_ROW_DATA_W-1:0] o_mnt_data,
+    input logic [MEMS-1:0] i_scrub_valid,
+    input logic [ROW_W-1:0] i_scrub_row,
+    output logic [MEMS-1:0] o_scrub_ready,
+    output logic [MEMS-1:0] o_scrub_rvalid,
+
+    input logic i_commit_valid,
+    input logic [PROFILE_W-1:0] i_commit_profile,
+    input logic [MAX_TREES-1:0] i_commit_mask,
+    input logic i_commit_spill,
+    output logic o_commit_rsp_valid,
+    output logic [3:0] o_commit_rsp_code,
+    output logic [$bits(commit_evt_t)-1:0] o_commit_point,
+    output logic [$bits(commit_evt_t)-1:0] o_commit_apply,
+    output logic [PROFILE_W-1:0] o_query_profile,
+    input logic [MAX_TREES*$bits(desc_state_t)-1:0] i_query_state,
+
+    input logic i_bounds_valid,
+    input logic [TREE_W-1:0] i_bounds_pipeline,
+    input logic [REGION_W-1:0] i_bounds_region,
+    input logic [3:0] i_bounds_mem,
+    input logic [ROW_W-1:0] i_bounds_first,
+    input logic [ROW_W-1:0] i_bounds_last,
+    output logic o_bounds_done,
+    output logic o_bounds_ok,
+
+    input logic [TREE_W-1:0] i_region_pipeline,
+    input logic [REGION_W-1:0] i_region_index,
+    input logic [3:0] i_region_mem,
+    output logic [2*ROW_W-1:0] o_region_bounds,
+    output logic [1:0] o_region_state,
+    output logic [15:0] o_region_pending,
+
+    input logic [EPOCH_W-1:0] i_drain_root_epoch,
+    input logic i_drain_busy,
+    input logic [EPOCH_W-1:0] i_drain_oldest_epoch,
+
+    output logic o_image_error,
+    output logic o_idle,
+    output logic [EPOCH_W-1:0] o_epoch
+);
+
+  mnt_req_t mnt_req[MAX_TREES][TREE_MEMS];
+  mnt_rsp_t mnt_rsp[MAX_TREES][TREE_MEMS];
+  mnt_req_t scrub_req[MAX_TREES][TREE_MEMS];
+  mnt_rsp_t scrub_rsp[MAX_TREES][TREE_MEMS];
+  mnt_req_t action_req;
+  mnt_rsp_t action_rsp;
+  mnt_req_t scrub_action_req;
+  mnt_rsp_t scrub_action_rsp;
+  commit_rsp_t commit_rsp;
+  commit_evt_t commit_point;
+  commit_evt_t commit_apply;
+  desc_state_t query_state[MAX_TREES];
+  bounds_t region_bounds;
+  region_state_e region_state;
+  drain_t drain;
+
+  // scrub requests are reads of one row, with a marker in the data
+  function automatic mnt_rsp_t rsp_of(int index);
+    mnt_rsp_t rsp;
+    rsp = '0;
+    rsp.ready = i_mnt_ready[index];
+    rsp.rvalid = i_mnt_rvalid[index];
+    rsp.rdata = MAX_ROW_DATA_W'(index);
+    return rsp;
+  endfunction
+
+  function automatic mnt_req_t scrub_of(int index);
+    mnt_req_t req;
+    req = '0;
+    req.valid = i_scrub_valid[index];
+    req.row = i_scrub_row;
+    return req;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < MAX_TREES; p++) begin
+      for (int m = 0; m < TREE_MEMS; m++) begin
+        mnt_rsp[p][m]   = rsp_of(p * TREE_MEMS + m);
+        scrub_req[p][m] = scrub_of(p * TREE_MEMS + m);
+      end
+    end
+    action_rsp = rsp_of(MEMS - 1);
+    scrub_action_req = scrub_of(MEMS - 1);
+  end
+
+  always_comb begin
+    for (int p = 0; p < MAX_TREES; p++) begin
+      for (int m = 0; m < TREE_MEMS; m++) begin
+        o_mnt_valid[p*TREE_MEMS+m] = mnt_req[p][m].valid;
+        o_mnt_write[p*TREE_MEMS+m] = mnt_req[p][m].write;
+        o_mnt_row[(p*TREE_MEMS+m)*ROW_W+:ROW_W] = mnt_req[p][m].row;
+        o_mnt_data[(p*TREE_MEMS+m)*MAX_ROW_DATA_W+:MAX_ROW_DATA_W] = mnt_req[p][m].data;
+        o_scrub_ready[p*TREE_MEMS+m] = scrub_rsp[p][m].ready;
+        o_scrub_rvalid[p*TREE_MEMS+m] = scrub_rsp[p][m].rvalid;
+      end
+    end
+    o_mnt_valid[MEMS-1] = action_req.valid;
+    o_mnt_write[MEMS-1] = action_req.write;
+    o_mnt_row[(MEMS-1)*ROW_W+:ROW_W] = action_req.row;
+    o_mnt_data[(MEMS-1)*MAX_ROW_DATA_W+:MAX_ROW_DATA_W] = action_req.data;
+    o_scrub_ready[MEMS-1] = scrub_action_rsp.ready;
+    o_scrub_rvalid[MEMS-1] = scrub_action_rsp.rvalid;
+  end
+
+  always_comb begin
+    for (int t = 0; t < MAX_TREES; t++) begin
+      query_state[t] = i_query_state[t*$bits(desc_state_t)+:$bits(desc_state_t)];
+    end
+  end
+
+  assign drain = '{
+          root_epoch: i_drain_root_epoch,
+          busy: i_drain_busy,
+          oldest_epoch: i_drain_oldest_epoch
+      };
+
+  sk_update #(
+      .PROFILES(PROFILES),
+      .TREES(TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .RULES(RULES),
+      .REGIONS(REGIONS)
+  ) u_update (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_img_awid(i_img_awid),
+      .i_img_awaddr(i_img_awaddr),
+      .i_img_awlen(i_img_awlen),
+      .i_img_awsize(i_img_awsize),
+      .i_img_awburst(i_img_awburst),
+      .i_img_awlock(1'b0),
+      .i_img_awcache(4'd0),
+      .i_img_awprot(3'd0),
+      .i_img_awqos(4'd0),
+      .i_img_awvalid(i_img_awvalid),
+      .o_img_awready(o_img_awready),
+      .i_img_wdata(i_img_wdata),
+      .i_img_wstrb(i_img_wstrb),
+      .i_img_wlast(i_img_wlast),
+      .i_img_wvalid(i_img_wvalid),
+      .o_img_wready(o_img_wready),
+      .o_img_bid(o_img_bid),
+      .o_img_bresp(o_img_bresp),
+      .o_img_bvalid(o_img_bvalid),
+      .i_img_bready(i_img_bready),
+      .i_img_arid(i_img_arid),
+      .i_img_araddr('0),
+      .i_img_arlen(i_img_arlen),
+      .i_img_arsize(3'd4),
+      .i_img_arburst(2'b01),
+      .i_img_arlock(1'b0),
+      .i_img_arcache(4'd0),
+      .i_img_arprot(3'd0),
+      .i_img_arqos(4'd0),
+      .i_img_arvalid(i_img_arvalid),
+      .o_img_arready(o_img_arready),
+      .o_img_rid(o_img_rid),
+      .o_img_rdata(o_img_rdata),
+      .o_img_rresp(o_img_rresp),
+      .o_img_rlast(o_img_rlast),
+      .o_img_rvalid(o_img_rvalid),
+      .i_img_rready(i_img_rready),
+      .i_init_done(i_init_done),
+      .o_mnt_req(mnt_req),
+      .i_mnt_rsp(mnt_rsp),
+      .o_action_mnt_req(action_req),
+      .i_action_mnt_rsp(action_rsp),
+      .i_scrub_req(scrub_req),
+      .o_scrub_rsp(scrub_rsp),
+      .i_scrub_action_req(scrub_action_req),
+      .o_scrub_action_rsp(scrub_action_rsp),
+      .i_commit_req(
+      '{
+          valid: i_commit_valid,
+          profile: i_commit_profile,
+          tree_mask: i_commit_mask,
+          spill: i_commit_spill
+      }
+      ),
+      .o_commit_rsp(commit_rsp),
+      .o_commit_point(commit_point),
+      .o_commit_apply(commit_apply),
+      .o_query_profile(o_query_profile),
+      .i_query_state(query_state),
+      .i_bounds_write(
+      '{
+          valid: i_bounds_valid,
+          pipeline: i_bounds_pipeline,
+          region: i_bounds_region,
+          mem: mem_e'(i_bounds_mem),
+          bounds: '{first: i_bounds_first, last: i_bounds_last}
+      }
+      ),
+      .o_bounds_done(o_bounds_done),
+      .o_bounds_ok(o_bounds_ok),
+      .i_region_pipeline(i_region_pipeline),
+      .i_region_index(i_region_index),
+      .i_region_mem(mem_e'(i_region_mem)),
+      .o_region_bounds(region_bounds),
+      .o_region_state(region_state),
+      .o_region_pending(o_region_pending),
+      .i_drain(drain),
+      .o_image_error(o_image_error),
+      .o_idle(o_idle),
+      .o_epoch(o_epoch)
+  );
+
+  assign o_commit_rsp_valid = commit_rsp.valid;
+  assign o_commit_rsp_code = commit_rsp.code;
+  assign o_commit_point = commit_point;
+  assign o_commit_apply = commit_apply;
+  assign o_region_bounds = region_bounds;
+  assign o_region_state = region_state;
+
+endmodule

@@ -1,0 +1,610 @@
+"""Cycle-stepped bench for sk_update: drivers, the emulated root and key line, and checks."""
+
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import cocotb
+from update_model import (
+    ACTION_INDEX,
+    FREE,
+    LOCAL_LEAF0,
+    MAX_TREES,
+    OKAY,
+    SLVERR,
+    TREE_MEMS,
+    CheckError,
+    UpdateModel,
+    four_beat,
+)
+
+CLOCK_NS = 10
+MEMS = MAX_TREES * TREE_MEMS + 1
+ROW_BITS = 16
+ROW_DATA_BITS = 512
+DESC_BITS = 17
+LAST_READ_STAGE = 34
+FIRST_DRAIN_STAGE = 3
+ROOT_STAGE = 2
+FULL_STROBE = (1 << 16) - 1
+# a burst whose region is free or active must be taken within this many cycles
+AW_WAIT_LIMIT = 24
+
+
+def image_address(mem, pipeline, region, offset):
+    return mem << 36 | pipeline << 34 | region << 27 | offset
+
+
+@dataclass
+class Plan:
+    awid: int
+    addr: int
+    length: int
+    size: int = 4
+    burst_type: int = 1
+    beats: list = field(default_factory=list)
+    gap: int = 0
+    handshake: int = -1
+    resp: int = -1
+    burst: object = None
+
+
+@dataclass
+class Key:
+    accept: int
+    epoch: int = 0
+    holds: tuple = ()
+
+
+class KeyLine:
+    """Keys through root sample and the last memory read, as the delay line sees them."""
+
+    def __init__(self):
+        self.keys = deque()
+        self.root_epoch = 0
+        # active region of every (profile, tree), all of which a key is taken to hold
+        self.root_active = {}
+        self.root_updates = []
+        self.rate = 0.0
+
+    def reset(self):
+        self.keys.clear()
+        self.root_epoch = 0
+        self.root_active = {}
+        self.root_updates = []
+
+    def schedule(self, visible, epoch, changes):
+        self.root_updates.append((visible, epoch, changes))
+
+    def step(self, now, rng):
+        for update in [u for u in self.root_updates if u[0] == now]:
+            _, epoch, changes = update
+            self.root_epoch = epoch
+            for (profile, tree), region in changes.items():
+                if region is None:
+                    self.root_active.pop((profile, tree), None)
+                else:
+                    self.root_active[(profile, tree)] = region
+            self.root_updates.remove(update)
+        if self.rate and rng.random() < self.rate:
+            self.keys.append(Key(now))
+        for key in self.keys:
+            if key.accept + ROOT_STAGE == now:
+                key.epoch = self.root_epoch
+                key.holds = tuple((tree, region) for (_, tree), region in self.root_active.items())
+        while self.keys and now - self.keys[0].accept > LAST_READ_STAGE:
+            self.keys.popleft()
+
+    def drain(self, now):
+        in_line = [k for k in self.keys if FIRST_DRAIN_STAGE <= now - k.accept <= LAST_READ_STAGE]
+        if not in_line:
+            return self.root_epoch, 0, self.root_epoch
+        return self.root_epoch, 1, in_line[0].epoch
+
+    def holders(self, now):
+        return [k for k in self.keys if ROOT_STAGE <= now - k.accept <= LAST_READ_STAGE]
+
+
+class Bench:
+    def __init__(self, dut, profiles, trees, leaf_size, rules, regions, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.profiles = profiles
+        self.trees = trees
+        self.leaf_size = leaf_size
+        self.regions = regions
+        self.model = UpdateModel(profiles, trees, leaf_size, rules, regions)
+        self.keys = KeyLine()
+        self.now = 0
+        self.rst_n = 0
+        self.init_done = 0
+        self.driven = {}
+        # traffic knobs
+        self.w_rate = 1.0
+        self.b_rate = 1.0
+        self.r_rate = 1.0
+        self.mnt_rate = 1.0
+        self.scrub_rate = 0.0
+        self.drain_override = None
+        self.force_valids = False
+        self.region_sweep = True
+        self.region_select = (0, 0, 0)
+        # emulated root descriptor states, per profile and tree
+        self.desc = [[self.empty_desc() for _ in range(MAX_TREES)] for _ in range(profiles)]
+        self.reset_traffic()
+        self.stats = {"bursts": 0, "rows": 0, "b": 0, "commits": 0, "errors": 0, "scrub_grants": 0,
+                      "aw_held_cycles": 0}
+
+    @staticmethod
+    def empty_desc():
+        return {"armed": 0, "shadow_valid": 0, "shadow_region": 0, "active_valid": 0,
+                "active_region": 0}
+
+    def reset_traffic(self):
+        self.aw_queue = deque()
+        self.aw_current = None
+        self.aw_wait = 0
+        self.w_queue = deque()
+        self.w_current = None
+        self.plans = deque()
+        self.ar_queue = deque()
+        self.ar_current = None
+        self.reads = deque()
+        self.commit_next = None
+        self.bounds_next = None
+        self.bounds_results = []
+        self.commit_results = []
+        self.expected_apply = None
+        self.commit_allowed = 0
+        self.error_due = deque()
+        self.b_offered = False
+        self.b_handshakes = 0
+        self.error_pulses = 0
+
+    # driving
+    def drive(self, name, value):
+        if self.driven.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.driven[name] = value
+
+    async def start(self):
+        for name in ("i_rst_n", "i_init_done", "i_img_awvalid", "i_img_wvalid", "i_img_arvalid",
+                     "i_commit_valid", "i_bounds_valid", "i_img_awid", "i_img_awaddr", "i_img_awlen", "i_img_awsize",
+                     "i_img_awburst", "i_img_wdata", "i_img_wstrb", "i_img_wlast", "i_img_arid",
+                     "i_img_arlen", "i_commit_profile", "i_commit_mask", "i_commit_spill",
+                     "i_bounds_pipeline", "i_bounds_region", "i_bounds_mem", "i_bounds_first",
+                     "i_bounds_last", "i_scrub_valid", "i_scrub_row", "i_mnt_rvalid",
+                     "i_drain_root_epoch", "i_drain_busy", "i_drain_oldest_epoch"):
+            self.drive(name, 0)
+        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
+        await self.reset(4)
+
+    async def reset(self, cycles, init_delay=2):
+        self.rst_n = 0
+        self.init_done = 0
+        self.model.reset()
+        self.keys.reset()
+        self.desc = [[self.empty_desc() for _ in range(MAX_TREES)] for _ in range(self.profiles)]
+        self.reset_traffic()
+        for _ in range(cycles):
+            await self.step()
+        self.rst_n = 1
+        for _ in range(init_delay):
+            await self.step()
+        self.init_done = 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        if not condition():
+            raise CheckError(f"{what} did not happen within {limit} cycles (cycle {self.now})")
+
+    def quiet(self):
+        return (not self.aw_queue and self.aw_current is None and not self.w_queue and
+                self.w_current is None and not self.model.bursts and not self.ar_queue and
+                self.ar_current is None and not self.reads and self.commit_next is None and
+                self.model.commit is None and self.bounds_next is None and
+                self.model.bounds_request is None and self.expected_apply is None)
+
+    async def settle(self, limit=4000):
+        await self.run_until(self.quiet, limit, "traffic to finish")
+        await self.run(2)
+
+    # requests
+    def queue_burst(self, plan):
+        self.aw_queue.append(plan)
+        self.plans.append(plan)
+        for index, (data, strobe) in enumerate(plan.beats):
+            self.w_queue.append((data, strobe, int(index == len(plan.beats) - 1)))
+        return plan
+
+    def burst(self, mem, pipeline, region, first, count, awid=None, strobe_fault=None, size=4,
+              burst_type=1, misalign=0, extra_beats=0, gap=0):
+        per_row = 4 if four_beat(mem) else 1
+        offset = first * 16 * per_row + misalign
+        length = count * per_row - 1 + extra_beats
+        beats = []
+        for index in range(length + 1):
+            strobe = FULL_STROBE
+            if strobe_fault is not None and index == strobe_fault:
+                strobe = FULL_STROBE ^ (1 << self.rng.randrange(16))
+            beats.append((self.rng.getrandbits(128), strobe))
+        plan = Plan(awid if awid is not None else self.rng.randrange(16),
+                    image_address(mem, pipeline, region, offset), length, size, burst_type, beats,
+                    gap)
+        return self.queue_burst(plan)
+
+    def read_burst(self, arid, length):
+        self.ar_queue.append((arid, length))
+
+    def commit(self, profile, mask, spill=0):
+        self.commit_next = (profile, mask, spill)
+
+    def bounds(self, pipeline, region, mem, first, last):
+        self.bounds_next = (pipeline, region, mem, first, last)
+
+    def arm(self, profile, tree, region, valid=1):
+        desc = self.desc[profile][tree]
+        desc["armed"] = 1
+        desc["shadow_valid"] = valid
+        desc["shadow_region"] = region
+
+    async def commit_and_wait(self, profile, mask, spill=0):
+        self.commit(profile, mask, spill)
+        count = len(self.commit_results)
+        await self.run_until(lambda: len(self.commit_results) > count, 12, "commit response")
+        return self.commit_results[-1][1]
+
+    async def bounds_and_wait(self, pipeline, region, mem, first, last):
+        self.bounds(pipeline, region, mem, first, last)
+        count = len(self.bounds_results)
+        await self.run_until(lambda: len(self.bounds_results) > count, 10, "bounds done")
+        return self.bounds_results[-1]
+
+    def encode_desc(self, profile):
+        value = 0
+        for tree in range(MAX_TREES):
+            if profile < self.profiles:
+                d = self.desc[profile][tree]
+                word = (d["armed"] << 16 | d["shadow_valid"] << 15 | d["shadow_region"] << 8 |
+                        d["active_valid"] << 7 | d["active_region"])
+            else:
+                word = 0
+            value |= word << (DESC_BITS * tree)
+        return value
+
+    def exists(self, index):
+        if index == ACTION_INDEX:
+            return True
+        pipeline, local = divmod(index, TREE_MEMS)
+        return pipeline < self.trees and (local < LOCAL_LEAF0 or local - LOCAL_LEAF0 < self.leaf_size)
+
+    # one cycle: drive at the falling edge, sample once everything has settled
+    async def step(self):
+        await FallingEdge(self.dut.i_clk)
+        self.now += 1
+        rng = self.rng
+        dut = self.dut
+        self.drive("i_rst_n", self.rst_n)
+        self.drive("i_init_done", self.init_done)
+
+        if self.aw_current is None and self.aw_queue and self.rst_n:
+            plan = self.aw_queue[0]
+            if plan.gap > 0:
+                plan.gap -= 1
+            else:
+                self.aw_current = self.aw_queue.popleft()
+                self.aw_wait = 0
+        plan = self.aw_current
+        self.drive("i_img_awvalid", int(plan is not None))
+        if plan is not None:
+            self.drive("i_img_awid", plan.awid)
+            self.drive("i_img_awaddr", plan.addr)
+            self.drive("i_img_awlen", plan.length)
+            self.drive("i_img_awsize", plan.size)
+            self.drive("i_img_awburst", plan.burst_type)
+
+        if self.w_current is None and self.w_queue and self.rst_n and rng.random() < self.w_rate:
+            self.w_current = self.w_queue.popleft()
+        self.drive("i_img_wvalid", int(self.w_current is not None))
+        if self.w_current is not None:
+            data, strobe, last = self.w_current
+            self.drive("i_img_wdata", data)
+            self.drive("i_img_wstrb", strobe)
+            self.drive("i_img_wlast", last)
+        b_ready = int(rng.random() < self.b_rate)
+        self.drive("i_img_bready", b_ready)
+
+        if self.ar_current is None and self.ar_queue and self.rst_n:
+            self.ar_current = self.ar_queue.popleft()
+        self.drive("i_img_arvalid", int(self.ar_current is not None))
+        if self.ar_current is not None:
+            self.drive("i_img_arid", self.ar_current[0])
+            self.drive("i_img_arlen", self.ar_current[1])
+        r_ready = int(rng.random() < self.r_rate)
+        self.drive("i_img_rready", r_ready)
+
+        mnt_ready = 0
+        scrub_valid = 0
+        mnt_rvalid = rng.getrandbits(MEMS)
+        for index in range(MEMS):
+            if rng.random() < self.mnt_rate:
+                mnt_ready |= 1 << index
+            if rng.random() < self.scrub_rate:
+                scrub_valid |= 1 << index
+        scrub_row = rng.getrandbits(ROW_BITS)
+        self.drive("i_mnt_ready", mnt_ready)
+        self.drive("i_mnt_rvalid", mnt_rvalid)
+        self.drive("i_scrub_valid", scrub_valid)
+        self.drive("i_scrub_row", scrub_row)
+
+        # the control port sends no commit until two cycles after the previous commit point
+        commit = None
+        if self.commit_next is not None and self.rst_n and self.now >= self.commit_allowed:
+            commit = self.commit_next
+            self.commit_next = None
+        self.drive("i_commit_valid", int(commit is not None))
+        if commit is not None:
+            self.drive("i_commit_profile", commit[0])
+            self.drive("i_commit_mask", commit[1])
+            self.drive("i_commit_spill", commit[2])
+        bounds = self.bounds_next if self.rst_n else None
+        self.bounds_next = None
+        self.drive("i_bounds_valid", int(bounds is not None))
+        if bounds is not None:
+            for name, value in zip(("pipeline", "region", "mem", "first", "last"), bounds):
+                self.drive(f"i_bounds_{name}", value)
+
+        if self.region_sweep:
+            slot = self.now % (MAX_TREES * self.regions + 2)
+            pipeline, region = divmod(slot, self.regions) if slot < MAX_TREES * self.regions else (
+                rng.randrange(4), rng.randrange(128))
+            self.region_select = (pipeline, region, rng.randrange(11))
+        self.drive("i_region_pipeline", self.region_select[0])
+        self.drive("i_region_index", self.region_select[1])
+        self.drive("i_region_mem", self.region_select[2])
+
+        if self.force_valids:
+            self.drive("i_img_awvalid", 1)
+            self.drive("i_img_wvalid", 1)
+            self.drive("i_img_arvalid", 1)
+
+        query_profile = int(dut.o_query_profile.value)
+        self.drive("i_query_state", self.encode_desc(query_profile))
+
+        self.keys.step(self.now, rng)
+        drain = self.drain_override if self.drain_override is not None else self.keys.drain(self.now)
+        self.drive("i_drain_root_epoch", drain[0])
+        self.drive("i_drain_busy", drain[1])
+        self.drive("i_drain_oldest_epoch", drain[2])
+
+        await ReadOnly()
+        self.sample(commit, bounds, b_ready, r_ready, mnt_ready, scrub_valid, scrub_row,
+                    mnt_rvalid, drain)
+
+    def sample(self, commit, bounds, b_ready, r_ready, mnt_ready, scrub_valid, scrub_row,
+               mnt_rvalid, drain):
+        dut = self.dut
+        model = self.model
+        now = self.now
+        outstanding = bool(model.bursts) or bool(self.reads)
+        # nothing is known before the first clock edge of the reset
+        if now == 1:
+            return
+        awready = int(dut.o_img_awready.value)
+        wready = int(dut.o_img_wready.value)
+        arready = int(dut.o_img_arready.value)
+        bvalid = int(dut.o_img_bvalid.value)
+        rvalid = int(dut.o_img_rvalid.value)
+
+        if not self.rst_n:
+            if awready or wready or arready:
+                raise CheckError(f"a ready is high during reset at cycle {now}")
+            if bvalid or rvalid or int(dut.o_commit_rsp_valid.value):
+                raise CheckError(f"a valid is high during reset at cycle {now}")
+            return
+        if not self.init_done and (awready or arready):
+            raise CheckError(f"image port ready before initialization at cycle {now}")
+
+        model.begin_cycle(now)
+
+        # commit response, point and apply
+        point = int(dut.o_commit_point.value)
+        apply = int(dut.o_commit_apply.value)
+        if commit is not None:
+            descriptors = [dict(d) for d in self.desc[commit[0]]] if commit[0] < self.profiles else \
+                [self.empty_desc() for _ in range(MAX_TREES)]
+            model.commit_request(*commit, now, descriptors)
+        if int(dut.o_commit_rsp_valid.value):
+            code = int(dut.o_commit_rsp_code.value)
+            pending_commit = model.commit
+            event = model.commit_response(code, now)
+            self.commit_results.append((now, code))
+            self.commit_allowed = now + 2
+            self.stats["commits"] += 1
+            if event is None:
+                if point >> 19:
+                    raise CheckError(f"commit point with a refused commit at cycle {now}")
+            else:
+                expected = (1 << 19 | event["profile"] << 13 | event["mask"] << 9 |
+                            int(event["spill"]) << 8 | event["epoch"])
+                if point != expected:
+                    raise CheckError(f"commit point {point:#x}, expected {expected:#x}")
+                self.expected_apply = (now + 1, expected)
+                self.root_commit(pending_commit, event, now)
+        elif point >> 19:
+            raise CheckError(f"commit point without a response at cycle {now}")
+        if self.expected_apply is not None and self.expected_apply[0] == now:
+            if apply != self.expected_apply[1]:
+                raise CheckError(f"commit apply {apply:#x}, expected {self.expected_apply[1]:#x}")
+            self.expected_apply = None
+        elif apply >> 19:
+            raise CheckError(f"unexpected commit apply at cycle {now}")
+        if int(dut.o_epoch.value) != model.epoch:
+            raise CheckError(f"epoch {int(dut.o_epoch.value)}, expected {model.epoch} at cycle {now}")
+
+        # bounds writes
+        if bounds is not None:
+            model.bounds_write(*bounds, now)
+        if int(dut.o_bounds_done.value):
+            self.bounds_results.append(model.bounds_done(int(dut.o_bounds_ok.value), now))
+        elif int(dut.o_bounds_ok.value):
+            raise CheckError(f"bounds ok without done at cycle {now}")
+
+        # region register read
+        pipeline, region, mem = self.region_select
+        state, (first, last), pending = model.read(pipeline, region, mem)
+        got_state = int(dut.o_region_state.value)
+        got_bounds = int(dut.o_region_bounds.value)
+        got_pending = int(dut.o_region_pending.value)
+        if (got_state, got_bounds & 0xFFFF, got_bounds >> 16, got_pending) != (state, first, last,
+                                                                                  pending):
+            raise CheckError(f"region {pipeline}/{region} mem {mem} reads state {got_state} bounds"
+                             f" [{got_bounds & 0xFFFF}, {got_bounds >> 16}] pending {got_pending},"
+                             f" expected {state} [{first}, {last}] {pending} at cycle {now}")
+
+        # address channel
+        plan = self.aw_current
+        if plan is not None and awready:
+            plan.handshake = now
+            plan.burst = model.aw_handshake(plan.awid, plan.addr, plan.length, plan.size,
+                                            plan.burst_type, now)
+            self.aw_current = None
+            self.stats["bursts"] += 1
+        elif plan is not None:
+            self.aw_wait += 1
+            if model.held(plan.addr, plan.length, plan.size, plan.burst_type):
+                self.stats["aw_held_cycles"] += 1
+                self.aw_wait = 0
+            elif model.outstanding() >= 8:
+                self.aw_wait = 0
+            elif self.aw_wait > AW_WAIT_LIMIT:
+                raise CheckError(f"burst {plan.addr:#x} not taken for {self.aw_wait} cycles at {now}")
+
+        model.take_snapshot()
+
+        # data channel
+        if self.w_current is not None and wready:
+            data, strobe, last = self.w_current
+            model.w_beat(data, strobe, last, now)
+            self.w_current = None
+
+        # maintenance ports and the scrubber's share
+        mnt_valid = int(dut.o_mnt_valid.value)
+        mnt_write = int(dut.o_mnt_write.value)
+        scrub_ready = int(dut.o_scrub_ready.value)
+        scrub_rvalid = int(dut.o_scrub_rvalid.value)
+        rows = data_bus = None
+        data_bits = MEMS * ROW_DATA_BITS
+        for index in range(MEMS):
+            bit = 1 << index
+            if not self.exists(index):
+                if (mnt_valid | scrub_ready | scrub_rvalid) & bit:
+                    raise CheckError(f"memory {index} does not exist but its port is active")
+                continue
+            if bool(scrub_rvalid & bit) != bool(mnt_rvalid & bit):
+                raise CheckError(f"scrub read return of memory {index} not passed on")
+            image = mnt_valid & mnt_write & bit
+            if image:
+                if scrub_ready & bit:
+                    raise CheckError(f"scrubber granted memory {index} while an image row waits")
+                if mnt_ready & bit:
+                    if rows is None:
+                        rows = int(dut.o_mnt_row.value)
+                    if data_bus is None:
+                        data_bus = str(dut.o_mnt_data.value)
+                    row = rows >> (ROW_BITS * index) & 0xFFFF
+                    # rows of idle memories may hold unknown bits, so only this slice is converted
+                    top = data_bits - ROW_DATA_BITS * index
+                    data = int(data_bus[top - ROW_DATA_BITS:top], 2)
+                    model.landing(index, row, data, now)
+                    self.stats["rows"] += 1
+            else:
+                if bool(mnt_valid & bit) != bool(scrub_valid & bit) or bool(scrub_ready & bit) != \
+                        bool(mnt_ready & bit):
+                    raise CheckError(f"scrub request of memory {index} not passed on at cycle {now}")
+                if scrub_valid & bit:
+                    if rows is None:
+                        rows = int(dut.o_mnt_row.value)
+                    if rows >> (ROW_BITS * index) & 0xFFFF != scrub_row:
+                        raise CheckError(f"scrub row of memory {index} changed on its way")
+                    if mnt_ready & bit:
+                        self.stats["scrub_grants"] += 1
+
+        # write responses, checked when first offered
+        if bvalid and not self.b_offered:
+            model.b_response(int(dut.o_img_bid.value), int(dut.o_img_bresp.value), now)
+            self.stats["b"] += 1
+        if bvalid and b_ready:
+            self.b_handshakes += 1
+            if int(dut.o_img_bresp.value) != OKAY:
+                self.error_due.append(now + 1)
+                self.stats["errors"] += 1
+        self.b_offered = bool(bvalid and not b_ready)
+        if int(dut.o_image_error.value):
+            if not self.error_due or self.error_due[0] != now:
+                raise CheckError(f"unexpected image error pulse at cycle {now}")
+            self.error_due.popleft()
+            self.error_pulses += 1
+        elif self.error_due and self.error_due[0] == now:
+            raise CheckError(f"missing image error pulse at cycle {now}")
+
+        # reads
+        if self.ar_current is not None and arready:
+            self.reads.append(list(self.ar_current) + [0])
+            self.ar_current = None
+        if rvalid:
+            if not self.reads:
+                raise CheckError(f"read data without a read at cycle {now}")
+            arid, length, sent = self.reads[0]
+            if (int(dut.o_img_rid.value), int(dut.o_img_rresp.value), int(dut.o_img_rlast.value),
+                    int(dut.o_img_rdata.value)) != (arid, SLVERR, int(sent == length), 0):
+                raise CheckError(f"read beat {sent} of id {arid} wrong at cycle {now}")
+            if r_ready:
+                self.reads[0][2] += 1
+                if sent == length:
+                    self.reads.popleft()
+
+        # reclaim and the keys that still read their regions
+        model.drain_step(*drain)
+        for key in self.keys.holders(now):
+            for tree, region in key.holds:
+                if model.region(tree, region).state == FREE:
+                    raise CheckError(f"region {tree}/{region} is free while key accepted at"
+                                     f" {key.accept} reads it (cycle {now})")
+
+        # idle means no image burst in progress
+        if int(dut.o_idle.value) and outstanding:
+            raise CheckError(f"idle while a burst is outstanding at cycle {now}")
+
+    # the root's view of a commit: select flip at the point, key-visible two cycles later
+    def root_commit(self, commit, event, now):
+        changes = {}
+        for tree in range(self.trees):
+            if not event["mask"] >> tree & 1:
+                continue
+            desc = self.desc[commit.profile][tree]
+            new = desc["shadow_region"] if desc["shadow_valid"] else None
+            old_valid, old_region = desc["active_valid"], desc["active_region"]
+            desc["active_valid"], desc["active_region"] = desc["shadow_valid"], desc["shadow_region"]
+            desc["shadow_valid"], desc["shadow_region"] = old_valid, old_region
+            desc["armed"] = 0
+            changes[(commit.profile, tree)] = new
+        self.keys.schedule(now + ROOT_STAGE, event["epoch"], changes)
+
+    def free_regions(self, pipeline):
+        return [r for r in range(self.regions) if self.model.region(pipeline, r).state == FREE]
+
+
+def expect(condition, message):
+    if not condition:
+        raise CheckError(message)
