@@ -61,9 +61,21 @@ module sk_mnt_arb
         logic [WIDTH-1:0] data_r;
         logic select;
         logic landed;
+        logic image_turn;
+        logic scrub_wait_r;
 
+        // a scrub request already shown to the memory keeps the port until granted
+        assign image_turn = valid_r && !scrub_wait_r;
         assign select = i_beat_valid && i_beat_select[p][m];
-        assign landed = valid_r && i_mnt_rsp[p][m].ready;
+        assign landed = image_turn && i_mnt_rsp[p][m].ready;
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            scrub_wait_r <= 1'b0;
+          end else begin
+            scrub_wait_r <= !image_turn && i_scrub_req[p][m].valid && !i_mnt_rsp[p][m].ready;
+          end
+        end
 
         always_ff @(posedge i_clk) begin
           if (!i_rst_n) begin
@@ -98,7 +110,7 @@ module sk_mnt_arb
 
         // image rows go ahead of the scrubber
         always_comb begin
-          if (valid_r) begin
+          if (image_turn) begin
             o_mnt_req[p][m] = '0;
             o_mnt_req[p][m].valid = 1'b1;
             o_mnt_req[p][m].write = 1'b1;
@@ -108,7 +120,7 @@ module sk_mnt_arb
             o_mnt_req[p][m] = i_scrub_req[p][m];
           end
           o_scrub_rsp[p][m] = i_mnt_rsp[p][m];
-          o_scrub_rsp[p][m].ready = i_mnt_rsp[p][m].ready && !valid_r;
+          o_scrub_rsp[p][m].ready = i_mnt_rsp[p][m].ready && !image_turn;
         end
 
         assign o_busy[p][m] = valid_r;
@@ -139,9 +151,21 @@ module sk_mnt_arb
   logic [ACTION_ROW_DATA_W-1:0] action_data_r;
   logic action_select;
   logic action_landed;
+  logic action_image_turn;
+  logic action_scrub_wait_r;
 
+  assign action_image_turn = action_valid_r && !action_scrub_wait_r;
   assign action_select = i_beat_valid && i_beat_action;
-  assign action_landed = action_valid_r && i_action_mnt_rsp.ready;
+  assign action_landed = action_image_turn && i_action_mnt_rsp.ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      action_scrub_wait_r <= 1'b0;
+    end else begin
+      action_scrub_wait_r <= !action_image_turn && i_scrub_action_req.valid &&
+          !i_action_mnt_rsp.ready;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,7 +197,7 @@ module sk_mnt_arb
   end
 
   always_comb begin
-    if (action_valid_r) begin
+    if (action_image_turn) begin
       o_action_mnt_req = '0;
       o_action_mnt_req.valid = 1'b1;
       o_action_mnt_req.write = 1'b1;
@@ -183,7 +207,7 @@ module sk_mnt_arb
       o_action_mnt_req = i_scrub_action_req;
     end
     o_scrub_action_rsp = i_action_mnt_rsp;
-    o_scrub_action_rsp.ready = i_action_mnt_rsp.ready && !action_valid_r;
+    o_scrub_action_rsp.ready = i_action_mnt_rsp.ready && !action_image_turn;
   end
 
   assign o_action_busy = action_valid_r;
