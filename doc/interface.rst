@@ -610,8 +610,9 @@ address is held, no later address is taken.
 Every read burst is answered with ``awlen + 1`` beats of SLVERR, data zero,
 RLAST on the last beat, and the burst's ID.
 
-A refused burst (DECERR or SLVERR) increments the image error counter and sets
-``INT_STATUS.IMAGE_ERROR``.
+Every burst answered with DECERR or SLVERR, including one that ends with
+SLVERR because of a strobe fault, increments the image error counter and sets
+``INT_STATUS.IMAGE_ERROR`` after its B handshake.
 
 Regions
 -------
