@@ -58,6 +58,7 @@ def check_every_latency(scoreboard):
 
 def check_commit_ack(record):
     handshake = max(record.aw_cycle, record.w_cycle)
+    print(f"commit_ack_cycles={record.b_cycle - handshake}", flush=True)
     assert (
         record.b_cycle - handshake <= COMMIT_ACK_LIMIT
     ), f"commit acknowledged {record.b_cycle - handshake} cycles after its handshake"
