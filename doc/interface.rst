@@ -905,7 +905,7 @@ was already offered.
      - RW
      - 0
      - [0] enable, [31:16] interval in cycles between scrub reads of one
-       memory (0 reads as 1).
+       memory (0 acts as 1).
    * - 0x0304
      - ``SCRUB_PASSES``
      - RO
@@ -1002,8 +1002,8 @@ was already offered.
    * - 9
      - Refused commits.
    * - 10
-     - Error reports lost because more arrived in one cycle than could be
-       logged.
+     - Error reports lost in arbitration, one for each report beyond the one
+       taken in its cycle.
 
 A ``FAIL_ACTION`` write takes effect for every key accepted in or after the
 cycle in which its B is first offered. A ``DEFAULT_ACTION`` write changes only
@@ -1019,20 +1019,53 @@ columns. The action memory has ID 0x40.
 ECC errors and scrubbing
 ------------------------
 
-A corrected error on a key read or a scrub read increments counter 7, updates
-``CORR_LAST`` unless it repeats the last (memory, row), and queues a rewrite of
-the corrected row. An uncorrectable error on a key read forces the fail action
-as in `Classification`_, and an uncorrectable error found by a key read or the
+A corrected error on a key read or a scrub read increments counter 7 and
+updates ``CORR_LAST``, unless it repeats the (memory, row) already held in
+``CORR_LAST``. Either way it queues a rewrite of the corrected row. An
+uncorrectable error on a key read forces the fail action as in
+`Classification`_, and an uncorrectable error found by a key read or the
 scrubber is pushed into the 8-entry ``UE_LOG`` and sets
 ``INT_STATUS.UNCORRECTABLE``. When the log is full, the entry is lost, the loss
 count in ``UE_LOG_STATUS`` increments and ``INT_STATUS.LOG_OVERFLOW`` is set.
-Uncorrectable reports take precedence over corrected ones when several arrive
-in one cycle. A rewrite of a corrected row is dropped if an image row was
-written to that row after the read that found the error.
+A rewrite of a corrected row is dropped if an image row was written to that row
+after the read that found the error.
 
-The scrubber, when enabled, reads every row of every memory in turn, one row of
-each memory per ``SCRUB_CONTROL`` interval, using cycles in which no key reads
-that memory. Image writes take precedence over scrub reads and rewrites.
+The scrubber, when enabled, reads every row of every memory in rounds, using
+cycles in which no key reads that memory. Round ``n`` reads row ``n mod D`` of
+every memory, where ``D`` is that memory's depth, and ends when every memory
+has granted its read. Rounds start at least one ``SCRUB_CONTROL`` interval
+apart, and a round still running at the end of the interval delays the next
+one. The round count wraps at the depth of the deepest memory, and
+``SCRUB_PASSES`` increments at each wrap, so a pass reads every row of the
+deepest memory once and the rows of smaller memories more often. Clearing the
+enable stops new rounds, and a round in progress completes. Image writes take
+precedence over scrub reads and rewrites.
+
+At most one error report is taken in each cycle, from the key reads of every
+memory, the action read and the scrubber together. An uncorrectable report is
+taken ahead of a corrected one, and among reports of the same kind the lowest
+memory ID wins. Within one memory, a key read's report is taken ahead of a
+scrub report of the same kind. Every other report of that cycle is lost and
+adds one to counter 10. A lost report is not logged, does not count in
+counter 7 and queues no rewrite. An uncorrectable report that is taken but
+finds the log full counts only in ``UE_LOG_STATUS``, never in counter 10.
+
+A rewrite first reads its row again through the scrubber's port, and that read
+reports its errors like a scrub read (``UE_LOG`` [30] set). At most four
+rewrites wait at a time. A corrected error that finds the queue full, or its
+row already queued, queues nothing and leaves the row to the scrubber.
+
+A read of ``UE_LOG`` removes the entry it returns in the cycle before its
+RVALID is first asserted. The removal makes room only from the next cycle, so
+an entry that reaches a full log in that cycle is lost.
+
+Writing ``INJECT`` with [31] set arms an injection with the memory ID, the
+two-bit flag and the positions that ``INJECT_POS`` holds at that time, and a
+later ``INJECT_POS`` write does not change it. Writing ``INJECT`` with [31]
+clear disarms it. An ``INJECT`` write takes effect after the cycle in which its
+B is first offered. A maintenance write in that cycle still takes the previous
+injection, and the new setting stands afterwards. A memory ID that names no
+memory of the build stays armed until the next ``INJECT`` write.
 
 Statistics
 ----------
@@ -1046,6 +1079,11 @@ maximum and sets its saturation flag, which raises
 counters and flags and clears them in one step, so every hit is counted in
 exactly one snapshot. The snapshot registers hold the values until the next
 command. ``STATS_STATUS.busy`` is set until the snapshot is held.
+
+A ``STATS_CMD`` written while an earlier snapshot is still busy is held by the
+control port. Its B, and every later write, wait until the earlier snapshot is
+held. The command then starts and its B is offered in the next cycle, so
+commands execute in order and none is lost.
 
 Timing
 ------

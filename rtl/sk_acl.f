@@ -38,4 +38,10 @@ sk_update.sv
 sk_csr_counters.sv
 sk_csr.sv
 
+// ecc supervisor and statistics
+sk_scrub.sv
+sk_ecc_log.sv
+sk_ecc.sv
+sk_stats.sv
+
 sk_acl_top.sv

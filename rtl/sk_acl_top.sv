@@ -88,14 +88,18 @@ module sk_acl_top
     output logic o_irq
 );
 
+  localparam int ECC_MEMS = MAX_TREES * TREE_MEMS + 1;
+  localparam int LOST_W = $clog2(2 * ECC_MEMS + 1);
+
   // memory initialization
   logic [MAX_TREES-1:0] tree_init_done;
   logic action_init_done;
+  logic stats_init_done;
   logic init_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) init_done_r <= 1'b0;
-    else init_done_r <= (&tree_init_done) && action_init_done;
+    else init_done_r <= (&tree_init_done) && action_init_done && stats_init_done;
   end
 
   // key front end
@@ -169,17 +173,10 @@ module sk_acl_top
   mnt_req_t tree_mnt_req[MAX_TREES][TREE_MEMS];
   mnt_rsp_t tree_mnt_rsp[MAX_TREES][TREE_MEMS];
   inj_t tree_inj[MAX_TREES][TREE_MEMS];
-  // error reports and injection belong to the ECC unit, which is not yet connected
-  // verilator lint_off UNUSEDSIGNAL
   logic tree_inj_taken[MAX_TREES][TREE_MEMS];
   ecc_report_t tree_report[MAX_TREES][TREE_MEMS];
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar tree = 0; tree < MAX_TREES; tree++) begin : g_tree
-    for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_inj
-      assign tree_inj[tree][memory] = '0;
-    end
-
     if (tree < TREES) begin : g_pipeline
       sk_tree #(
           .TREE_INDEX(tree),
@@ -243,14 +240,9 @@ module sk_acl_top
   logic result_push;
   result_t result;
   result_events_t result_events;
-  // the statistics and ECC units take these once they are connected
-  // verilator lint_off UNUSEDSIGNAL
   logic action_inj_taken;
   ecc_report_t action_report;
   stats_event_t stats_event;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign action_inj = '0;
 
   sk_merge #(
       .TREES(TREES),
@@ -287,11 +279,8 @@ module sk_acl_top
   // image port, regions and commits
   mnt_req_t scrub_req[MAX_TREES][TREE_MEMS];
   mnt_req_t scrub_action_req;
-  // the scrubber of the ECC unit answers here once it is connected
-  // verilator lint_off UNUSEDSIGNAL
   mnt_rsp_t scrub_rsp[MAX_TREES][TREE_MEMS];
   mnt_rsp_t scrub_action_rsp;
-  // verilator lint_on UNUSEDSIGNAL
 
   commit_req_t commit_req;
   commit_rsp_t commit_rsp;
@@ -307,14 +296,6 @@ module sk_acl_top
   logic image_error;
   logic update_idle;
   logic [EPOCH_W-1:0] epoch;
-
-  for (genvar tree = 0; tree < MAX_TREES; tree++) begin : g_scrub
-    for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_memory
-      assign scrub_req[tree][memory] = '0;
-    end
-  end
-
-  assign scrub_action_req = '0;
 
   sk_update #(
       .PROFILES (PROFILES),
@@ -392,6 +373,108 @@ module sk_acl_top
       .o_epoch           (epoch)
   );
 
+  // ecc supervisor
+  logic scrub_enable;
+  logic [15:0] scrub_interval;
+  logic [31:0] scrub_passes;
+  logic inject;
+  logic inject_arm;
+  logic [MEM_ID_W-1:0] inject_mem_id;
+  logic inject_two;
+  logic [INJ_POS_W-1:0] inject_pos0;
+  logic [INJ_POS_W-1:0] inject_pos1;
+  logic inject_armed;
+  logic corrected;
+  logic corr_last_valid;
+  logic [MEM_ID_W-1:0] corr_last_mem_id;
+  logic [ROW_W-1:0] corr_last_row;
+  logic ue_pop;
+  logic ue_head_valid;
+  logic ue_head_scrub;
+  logic [MEM_ID_W-1:0] ue_head_mem_id;
+  logic [ROW_W-1:0] ue_head_row;
+  logic [3:0] ue_count;
+  logic [15:0] ue_lost;
+  logic uncorrectable;
+  logic log_overflow;
+  logic lost_report;
+  logic [LOST_W-1:0] lost_count;
+
+  sk_ecc #(
+      .TREES    (TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .RULES    (RULES)
+  ) u_ecc (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_report          (tree_report),
+      .i_action_report   (action_report),
+      .i_mem_req         (tree_mnt_req),
+      .i_mem_rsp         (tree_mnt_rsp),
+      .i_action_mem_req  (action_mnt_req),
+      .i_action_mem_rsp  (action_mnt_rsp),
+      .o_scrub_req       (scrub_req),
+      .i_scrub_rsp       (scrub_rsp),
+      .o_scrub_action_req(scrub_action_req),
+      .i_scrub_action_rsp(scrub_action_rsp),
+      .o_inj             (tree_inj),
+      .i_inj_taken       (tree_inj_taken),
+      .o_action_inj      (action_inj),
+      .i_action_inj_taken(action_inj_taken),
+      .i_scrub_enable    (scrub_enable),
+      .i_scrub_interval  (scrub_interval),
+      .o_scrub_passes    (scrub_passes),
+      .i_inject          (inject),
+      .i_inject_arm      (inject_arm),
+      .i_inject_mem_id   (inject_mem_id),
+      .i_inject_two      (inject_two),
+      .i_inject_pos0     (inject_pos0),
+      .i_inject_pos1     (inject_pos1),
+      .o_inject_armed    (inject_armed),
+      .o_corrected       (corrected),
+      .o_corr_last_valid (corr_last_valid),
+      .o_corr_last_mem_id(corr_last_mem_id),
+      .o_corr_last_row   (corr_last_row),
+      .i_ue_pop          (ue_pop),
+      .o_ue_head_valid   (ue_head_valid),
+      .o_ue_head_scrub   (ue_head_scrub),
+      .o_ue_head_mem_id  (ue_head_mem_id),
+      .o_ue_head_row     (ue_head_row),
+      .o_ue_count        (ue_count),
+      .o_ue_lost         (ue_lost),
+      .o_uncorrectable   (uncorrectable),
+      .o_log_overflow    (log_overflow),
+      .o_lost_report     (lost_report),
+      .o_lost_count      (lost_count)
+  );
+
+  // statistics
+  logic snap;
+  logic [RULE_ID_W-1:0] snap_rule;
+  logic snap_busy;
+  logic snap_valid;
+  logic [31:0] snap_packets;
+  logic [39:0] snap_bytes;
+  logic [1:0] snap_flags;
+  logic stats_saturated;
+
+  sk_stats #(
+      .RULES(RULES)
+  ) u_stats (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (stats_init_done),
+      .i_stats       (stats_event),
+      .i_snap        (snap),
+      .i_snap_rule   (snap_rule),
+      .o_snap_busy   (snap_busy),
+      .o_snap_valid  (snap_valid),
+      .o_snap_packets(snap_packets),
+      .o_snap_bytes  (snap_bytes),
+      .o_snap_flags  (snap_flags),
+      .o_saturated   (stats_saturated)
+  );
+
   // control registers
   sk_csr #(
       .PROFILES (PROFILES),
@@ -399,58 +482,91 @@ module sk_acl_top
       .LEAF_SIZE(LEAF_SIZE),
       .RULES    (RULES),
       .SPILL    (SPILL),
-      .REGIONS  (REGIONS)
+      .REGIONS  (REGIONS),
+      .LOST_W   (LOST_W)
   ) u_csr (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_csr_awaddr     (i_csr_awaddr),
-      .i_csr_awprot     (i_csr_awprot),
-      .i_csr_awvalid    (i_csr_awvalid),
-      .o_csr_awready    (o_csr_awready),
-      .i_csr_wdata      (i_csr_wdata),
-      .i_csr_wstrb      (i_csr_wstrb),
-      .i_csr_wvalid     (i_csr_wvalid),
-      .o_csr_wready     (o_csr_wready),
-      .o_csr_bresp      (o_csr_bresp),
-      .o_csr_bvalid     (o_csr_bvalid),
-      .i_csr_bready     (i_csr_bready),
-      .i_csr_araddr     (i_csr_araddr),
-      .i_csr_arprot     (i_csr_arprot),
-      .i_csr_arvalid    (i_csr_arvalid),
-      .o_csr_arready    (o_csr_arready),
-      .o_csr_rdata      (o_csr_rdata),
-      .o_csr_rresp      (o_csr_rresp),
-      .o_csr_rvalid     (o_csr_rvalid),
-      .i_csr_rready     (i_csr_rready),
-      .o_desc_write     (desc_write),
-      .o_default_write  (default_write),
-      .o_default_select (default_select),
-      .i_default_staged (default_staged),
-      .o_fail_write     (fail_write),
-      .i_fail_action    (fail_action),
-      .o_commit_req     (commit_req),
-      .i_commit_rsp     (commit_rsp),
-      .o_bounds_write   (bounds_write),
-      .i_bounds_done    (bounds_done),
-      .i_bounds_ok      (bounds_ok),
-      .o_region_pipeline(region_pipeline),
-      .o_region_index   (region_index),
-      .o_region_mem     (region_mem),
-      .i_region_bounds  (region_bounds),
-      .i_region_state   (region_state),
-      .i_region_pending (region_pending),
-      .o_spill_load     (spill_load),
-      .i_spill_load_ok  (spill_load_ok),
-      .o_spill_disarm   (spill_disarm),
-      .o_spill_select   (spill_select),
-      .i_spill_state    (spill_state),
-      .i_init_done      (init_done_r),
-      .i_update_idle    (update_idle),
-      .i_key_accepted   (key_accepted),
-      .i_events         (result_events),
-      .i_image_error    (image_error),
-      .i_epoch          (epoch),
-      .o_irq            (o_irq)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_csr_awaddr      (i_csr_awaddr),
+      .i_csr_awprot      (i_csr_awprot),
+      .i_csr_awvalid     (i_csr_awvalid),
+      .o_csr_awready     (o_csr_awready),
+      .i_csr_wdata       (i_csr_wdata),
+      .i_csr_wstrb       (i_csr_wstrb),
+      .i_csr_wvalid      (i_csr_wvalid),
+      .o_csr_wready      (o_csr_wready),
+      .o_csr_bresp       (o_csr_bresp),
+      .o_csr_bvalid      (o_csr_bvalid),
+      .i_csr_bready      (i_csr_bready),
+      .i_csr_araddr      (i_csr_araddr),
+      .i_csr_arprot      (i_csr_arprot),
+      .i_csr_arvalid     (i_csr_arvalid),
+      .o_csr_arready     (o_csr_arready),
+      .o_csr_rdata       (o_csr_rdata),
+      .o_csr_rresp       (o_csr_rresp),
+      .o_csr_rvalid      (o_csr_rvalid),
+      .i_csr_rready      (i_csr_rready),
+      .o_desc_write      (desc_write),
+      .o_default_write   (default_write),
+      .o_default_select  (default_select),
+      .i_default_staged  (default_staged),
+      .o_fail_write      (fail_write),
+      .i_fail_action     (fail_action),
+      .o_commit_req      (commit_req),
+      .i_commit_rsp      (commit_rsp),
+      .o_bounds_write    (bounds_write),
+      .i_bounds_done     (bounds_done),
+      .i_bounds_ok       (bounds_ok),
+      .o_region_pipeline (region_pipeline),
+      .o_region_index    (region_index),
+      .o_region_mem      (region_mem),
+      .i_region_bounds   (region_bounds),
+      .i_region_state    (region_state),
+      .i_region_pending  (region_pending),
+      .o_spill_load      (spill_load),
+      .i_spill_load_ok   (spill_load_ok),
+      .o_spill_disarm    (spill_disarm),
+      .o_spill_select    (spill_select),
+      .i_spill_state     (spill_state),
+      .i_init_done       (init_done_r),
+      .i_update_idle     (update_idle),
+      .i_key_accepted    (key_accepted),
+      .i_events          (result_events),
+      .i_image_error     (image_error),
+      .i_epoch           (epoch),
+      .o_scrub_enable    (scrub_enable),
+      .o_scrub_interval  (scrub_interval),
+      .i_scrub_passes    (scrub_passes),
+      .o_inject          (inject),
+      .o_inject_arm      (inject_arm),
+      .o_inject_mem_id   (inject_mem_id),
+      .o_inject_two      (inject_two),
+      .o_inject_pos0     (inject_pos0),
+      .o_inject_pos1     (inject_pos1),
+      .i_inject_armed    (inject_armed),
+      .i_corrected       (corrected),
+      .i_corr_last_valid (corr_last_valid),
+      .i_corr_last_mem_id(corr_last_mem_id),
+      .i_corr_last_row   (corr_last_row),
+      .o_ue_pop          (ue_pop),
+      .i_ue_head_valid   (ue_head_valid),
+      .i_ue_head_scrub   (ue_head_scrub),
+      .i_ue_head_mem_id  (ue_head_mem_id),
+      .i_ue_head_row     (ue_head_row),
+      .i_ue_count        (ue_count),
+      .i_ue_lost         (ue_lost),
+      .i_uncorrectable   (uncorrectable),
+      .i_log_overflow    (log_overflow),
+      .i_lost_count      (lost_count),
+      .o_snap            (snap),
+      .o_snap_rule       (snap_rule),
+      .i_snap_busy       (snap_busy),
+      .i_snap_valid      (snap_valid),
+      .i_snap_packets    (snap_packets),
+      .i_snap_bytes      (snap_bytes),
+      .i_snap_flags      (snap_flags),
+      .i_stats_saturated (stats_saturated),
+      .o_irq             (o_irq)
   );
 
 `ifndef SYNTHESIS
@@ -475,6 +591,9 @@ module sk_acl_top
 
   a_key_port_closed_during_init :
   assert property (@(posedge i_clk) !init_done_r |-> !o_key_tready);
+
+  a_lost_report_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_report == (lost_count != '0));
 `endif
 
 endmodule

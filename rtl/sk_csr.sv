@@ -6,7 +6,8 @@ module sk_csr
     parameter int LEAF_SIZE = 8,
     parameter int RULES = 32768,
     parameter int SPILL = 64,
-    parameter int REGIONS = 2 * PROFILES
+    parameter int REGIONS = 2 * PROFILES,
+    parameter int LOST_W = $clog2(2 * (MAX_TREES * TREE_MEMS + 1) + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -59,7 +60,41 @@ module sk_csr
     input  result_events_t                     i_events,
     input  logic                               i_image_error,
     input  logic           [      EPOCH_W-1:0] i_epoch,
-    output logic                               o_irq
+    output logic                               o_irq,
+
+    output logic                 o_scrub_enable,
+    output logic [         15:0] o_scrub_interval,
+    input  logic [         31:0] i_scrub_passes,
+    output logic                 o_inject,
+    output logic                 o_inject_arm,
+    output logic [ MEM_ID_W-1:0] o_inject_mem_id,
+    output logic                 o_inject_two,
+    output logic [INJ_POS_W-1:0] o_inject_pos0,
+    output logic [INJ_POS_W-1:0] o_inject_pos1,
+    input  logic                 i_inject_armed,
+    input  logic                 i_corrected,
+    input  logic                 i_corr_last_valid,
+    input  logic [ MEM_ID_W-1:0] i_corr_last_mem_id,
+    input  logic [    ROW_W-1:0] i_corr_last_row,
+    output logic                 o_ue_pop,
+    input  logic                 i_ue_head_valid,
+    input  logic                 i_ue_head_scrub,
+    input  logic [ MEM_ID_W-1:0] i_ue_head_mem_id,
+    input  logic [    ROW_W-1:0] i_ue_head_row,
+    input  logic [          3:0] i_ue_count,
+    input  logic [         15:0] i_ue_lost,
+    input  logic                 i_uncorrectable,
+    input  logic                 i_log_overflow,
+    input  logic [   LOST_W-1:0] i_lost_count,
+
+    output logic                 o_snap,
+    output logic [RULE_ID_W-1:0] o_snap_rule,
+    input  logic                 i_snap_busy,
+    input  logic                 i_snap_valid,
+    input  logic [         31:0] i_snap_packets,
+    input  logic [         39:0] i_snap_bytes,
+    input  logic [          1:0] i_snap_flags,
+    input  logic                 i_stats_saturated
 );
 
   localparam int DATA_W = 32;
@@ -72,6 +107,10 @@ module sk_csr
   localparam int HALF_W = 16;
   localparam int RESP_W = 2;
   localparam int MEM_W = $bits(mem_e);
+  localparam int INTERVAL_W = 16;
+  localparam int BYTES_HIGH_W = 8;
+  localparam int FLAGS_W = 2;
+  localparam int LOG_COUNT_W = 4;
 
   // field positions in the command and status words
   localparam int TREE_LSB = 8;
@@ -79,10 +118,14 @@ module sk_csr
   localparam int MEM_LSB = 12;
   localparam int SPILL_FLAG = 16;
   localparam int UPPER_LSB = 16;
-  localparam logic [INT_BITS-1:0] INT_IMPLEMENTED =
-      INT_BITS'((1 << INT_COMMIT_REFUSED) | (1 << INT_IMAGE_ERROR));
+  localparam int TWO_BIT = 16;
+  localparam int SCRUB_BIT = 30;
+  localparam int VALID_BIT = 31;
+  localparam int ENABLE_BIT = 0;
+  localparam int BUSY_BIT = 0;
+  localparam int HELD_BIT = 1;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
     REG_CONFIG0,
@@ -105,7 +148,20 @@ module sk_csr
     REG_SPILL_SELECT,
     REG_SPILL_STATE,
     REG_DEFAULT_ACTION,
-    REG_COUNTER
+    REG_COUNTER,
+    REG_SCRUB_CONTROL,
+    REG_SCRUB_PASSES,
+    REG_INJECT,
+    REG_INJECT_POS,
+    REG_CORR_LAST,
+    REG_UE_LOG,
+    REG_UE_LOG_STATUS,
+    REG_STATS_CMD,
+    REG_STATS_STATUS,
+    REG_STATS_PACKETS,
+    REG_STATS_BYTES_LO,
+    REG_STATS_BYTES_HI,
+    REG_STATS_FLAGS
   } reg_e;
 
   // register map, decoded on the word address
@@ -114,7 +170,7 @@ module sk_csr
   endfunction
 
   function automatic logic counter_mapped(logic [COUNTER_INDEX_W-1:0] index);
-    return 32'(index) < COUNTERS && index != COUNT_CORRECTED && index != COUNT_LOST_REPORTS;
+    return 32'(index) < COUNTERS;
   endfunction
 
   function automatic reg_e decode(logic [WORD_W-1:0] word);
@@ -151,16 +207,33 @@ module sk_csr
         )) begin
       register = REG_COUNTER;
     end
+    if (word_is(word, CSR_SCRUB_CONTROL)) register = REG_SCRUB_CONTROL;
+    if (word_is(word, CSR_SCRUB_PASSES)) register = REG_SCRUB_PASSES;
+    if (word_is(word, CSR_INJECT)) register = REG_INJECT;
+    if (word_is(word, CSR_INJECT_POS)) register = REG_INJECT_POS;
+    if (word_is(word, CSR_CORR_LAST)) register = REG_CORR_LAST;
+    if (word_is(word, CSR_UE_LOG)) register = REG_UE_LOG;
+    if (word_is(word, CSR_UE_LOG_STATUS)) register = REG_UE_LOG_STATUS;
+    if (word_is(word, CSR_STATS_CMD)) register = REG_STATS_CMD;
+    if (word_is(word, CSR_STATS_STATUS)) register = REG_STATS_STATUS;
+    if (word_is(word, CSR_STATS_PACKETS)) register = REG_STATS_PACKETS;
+    if (word_is(word, CSR_STATS_BYTES_LO)) register = REG_STATS_BYTES_LO;
+    if (word_is(word, CSR_STATS_BYTES_HI)) register = REG_STATS_BYTES_HI;
+    if (word_is(word, CSR_STATS_FLAGS)) register = REG_STATS_FLAGS;
     return register;
   endfunction
 
   function automatic logic read_only(reg_e register);
     return register inside {REG_ID, REG_CONFIG0, REG_CONFIG1, REG_STATUS, REG_COMMIT_STATUS,
-                            REG_REGION_STATE, REG_SPILL_STATE, REG_COUNTER};
+                            REG_REGION_STATE, REG_SPILL_STATE, REG_COUNTER, REG_SCRUB_PASSES,
+                            REG_CORR_LAST, REG_UE_LOG, REG_UE_LOG_STATUS, REG_STATS_STATUS,
+                            REG_STATS_PACKETS, REG_STATS_BYTES_LO, REG_STATS_BYTES_HI,
+                            REG_STATS_FLAGS};
   endfunction
 
   function automatic logic write_only(reg_e register);
-    return register inside {REG_COMMIT, REG_DESC_WRITE, REG_SPILL_LOAD, REG_SPILL_DISARM};
+    return register inside {REG_COMMIT, REG_DESC_WRITE, REG_SPILL_LOAD, REG_SPILL_DISARM,
+                            REG_STATS_CMD};
   endfunction
 
   function automatic logic profile_in_range(logic [PROFILE_W-1:0] profile);
@@ -172,6 +245,7 @@ module sk_csr
   logic [RESP_W-1:0] bresp_r;
   logic commit_wait_r;
   logic bounds_wait_r;
+  logic stats_wait_r;
 
   // write taken at the handshake, decoded in the next cycle
   logic write_valid_r;
@@ -192,6 +266,12 @@ module sk_csr
   logic [SPILL_INDEX_W-1:0] spill_select_r;
   commit_code_e commit_code_r;
   logic [HALF_W-1:0] commit_refusals_r;
+  logic scrub_enable_r;
+  logic [INTERVAL_W-1:0] scrub_interval_r;
+  logic [MEM_ID_W-1:0] inject_mem_id_r;
+  logic inject_two_r;
+  logic [INJ_POS_W-1:0] inject_pos0_r;
+  logic [INJ_POS_W-1:0] inject_pos1_r;
 
   // read channel state
   logic ar_valid_r;
@@ -206,6 +286,7 @@ module sk_csr
   logic write_full;
   logic commit_wait;
   logic bounds_wait;
+  logic stats_wait;
   logic commit_done;
   logic commit_refused;
   logic [RESP_W-1:0] commit_resp;
@@ -258,6 +339,11 @@ module sk_csr
           write_accept = profile_in_range(write_word_r[PROFILE_W-1:0]);
           write_resp   = write_accept ? RESP_OKAY : RESP_SLVERR;
         end
+        REG_STATS_CMD: begin
+          write_accept = 32'(write_data_r[RULE_ID_W-1:0]) < RULES;
+          write_immediate = !write_accept;
+          write_resp = write_accept ? RESP_OKAY : RESP_SLVERR;
+        end
         default: write_accept = 1'b1;
       endcase
     end
@@ -269,16 +355,24 @@ module sk_csr
   logic commit_start;
   logic bounds_start;
   logic load_start;
+  logic stats_start;
 
   assign write_done = write_valid_r && write_accept;
   assign write_response = write_valid_r && write_immediate;
   assign commit_start = write_done && write_reg == REG_COMMIT;
   assign bounds_start = write_done && write_reg == REG_REGION_BOUNDS;
   assign load_start = write_done && write_reg == REG_SPILL_LOAD;
+  assign stats_start = write_done && write_reg == REG_STATS_CMD;
 
   // a command in the decode cycle already counts as waiting
   assign commit_wait = commit_wait_r || commit_start;
   assign bounds_wait = bounds_wait_r || bounds_start;
+  assign stats_wait = stats_wait_r || stats_start;
+
+  // A snapshot command waits here while the previous one is still running, so
+  // later writes queue behind it and execute in order.
+  assign o_snap = stats_wait && !i_snap_busy;
+  assign o_snap_rule = write_data_r[RULE_ID_W-1:0];
 
   // commit response, offered in the cycle it arrives
   assign commit_done = commit_wait && i_commit_rsp.valid;
@@ -292,7 +386,7 @@ module sk_csr
   assign o_csr_bresp = commit_done ? commit_resp : write_response ? write_resp : bresp_r;
 
   // write handshake, AW and W together, only when the decode cycle cannot stall
-  assign write_slot_free = !commit_wait && !bounds_wait && !load_start &&
+  assign write_slot_free = !commit_wait && !bounds_wait && !load_start && !stats_wait &&
       (!b_pending || i_csr_bready);
   assign o_csr_awready = i_rst_n && i_csr_awvalid && i_csr_wvalid && write_slot_free;
   assign o_csr_wready = o_csr_awready;
@@ -321,12 +415,14 @@ module sk_csr
   logic [RESP_W-1:0] bresp_nxt;
   logic commit_wait_nxt;
   logic bounds_wait_nxt;
+  logic stats_wait_nxt;
 
   always_comb begin
     bvalid_nxt = (b_pending || commit_done) && !i_csr_bready;
     bresp_nxt = o_csr_bresp;
     commit_wait_nxt = commit_wait && !i_commit_rsp.valid;
     bounds_wait_nxt = bounds_wait && !i_bounds_done;
+    stats_wait_nxt = stats_wait && i_snap_busy;
 
     if (bounds_wait && i_bounds_done) begin
       bvalid_nxt = 1'b1;
@@ -338,6 +434,11 @@ module sk_csr
       bvalid_nxt = 1'b1;
       bresp_nxt  = i_spill_load_ok ? RESP_OKAY : RESP_SLVERR;
     end
+
+    if (o_snap) begin
+      bvalid_nxt = 1'b1;
+      bresp_nxt  = RESP_OKAY;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -346,11 +447,13 @@ module sk_csr
       bresp_r <= RESP_OKAY;
       commit_wait_r <= 1'b0;
       bounds_wait_r <= 1'b0;
+      stats_wait_r <= 1'b0;
     end else begin
       bvalid_r <= bvalid_nxt;
       bresp_r <= bresp_nxt;
       commit_wait_r <= commit_wait_nxt;
       bounds_wait_r <= bounds_wait_nxt;
+      stats_wait_r <= stats_wait_nxt;
     end
   end
 
@@ -371,6 +474,12 @@ module sk_csr
       region_pipeline_r <= '0;
       region_mem_r <= '0;
       spill_select_r <= '0;
+      scrub_enable_r <= 1'b0;
+      scrub_interval_r <= '0;
+      inject_mem_id_r <= '0;
+      inject_two_r <= 1'b0;
+      inject_pos0_r <= '0;
+      inject_pos1_r <= '0;
     end else if (port_write) begin
       if (word_is(port_word, CSR_DESC_DATA0)) desc_low_r <= i_csr_wdata;
       if (word_is(port_word, CSR_DESC_DATA1)) desc_high_r <= i_csr_wdata[DESC_HIGH_W-1:0];
@@ -380,8 +489,23 @@ module sk_csr
         region_mem_r <= i_csr_wdata[MEM_LSB+:MEM_W];
       end
       if (word_is(port_word, CSR_SPILL_SELECT)) spill_select_r <= i_csr_wdata[SPILL_INDEX_W-1:0];
+      if (word_is(port_word, CSR_SCRUB_CONTROL)) begin
+        scrub_enable_r   <= i_csr_wdata[ENABLE_BIT];
+        scrub_interval_r <= i_csr_wdata[UPPER_LSB+:INTERVAL_W];
+      end
+      if (word_is(port_word, CSR_INJECT)) begin
+        inject_mem_id_r <= i_csr_wdata[MEM_ID_W-1:0];
+        inject_two_r <= i_csr_wdata[TWO_BIT];
+      end
+      if (word_is(port_word, CSR_INJECT_POS)) begin
+        inject_pos0_r <= i_csr_wdata[INJ_POS_W-1:0];
+        inject_pos1_r <= i_csr_wdata[UPPER_LSB+:INJ_POS_W];
+      end
     end
   end
+
+  assign o_scrub_enable   = scrub_enable_r;
+  assign o_scrub_interval = scrub_interval_r;
 
   // spill staging words, from the decoded write
   logic [STAGE_INDEX_W-1:0] stage_index;
@@ -432,6 +556,13 @@ module sk_csr
 
     o_spill_disarm.valid = write_done && write_reg == REG_SPILL_DISARM;
     o_spill_disarm.entry = write_data_r[SPILL_INDEX_W-1:0];
+
+    o_inject = write_done && write_reg == REG_INJECT;
+    o_inject_arm = write_data_r[VALID_BIT];
+    o_inject_mem_id = write_data_r[MEM_ID_W-1:0];
+    o_inject_two = write_data_r[TWO_BIT];
+    o_inject_pos0 = inject_pos0_r;
+    o_inject_pos1 = inject_pos1_r;
   end
 
   assign o_region_pipeline = region_pipeline_r;
@@ -460,10 +591,13 @@ module sk_csr
     int_set = '0;
     int_set[INT_COMMIT_REFUSED] = commit_refused;
     int_set[INT_IMAGE_ERROR] = i_image_error;
+    int_set[INT_UNCORRECTABLE] = i_uncorrectable;
+    int_set[INT_LOG_OVERFLOW] = i_log_overflow;
+    int_set[INT_STATS_SATURATED] = i_stats_saturated;
     int_clear = (port_write && word_is(port_word, CSR_INT_STATUS)) ? i_csr_wdata[INT_BITS-1:0] : '0;
-    int_status_nxt = ((int_status_r & ~int_clear) | int_set) & INT_IMPLEMENTED;
+    int_status_nxt = (int_status_r & ~int_clear) | int_set;
     int_enable_nxt = (port_write && word_is(port_word, CSR_INT_ENABLE)) ?
-        i_csr_wdata[INT_BITS-1:0] & INT_IMPLEMENTED : int_enable_r;
+        i_csr_wdata[INT_BITS-1:0] : int_enable_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -483,15 +617,19 @@ module sk_csr
   // event counters
   logic [DATA_W-1:0] counter_value;
 
-  sk_csr_counters u_counters (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_key_accepted(i_key_accepted),
-      .i_events(i_events),
-      .i_image_error(i_image_error),
+  sk_csr_counters #(
+      .LOST_W(LOST_W)
+  ) u_counters (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_key_accepted  (i_key_accepted),
+      .i_events        (i_events),
+      .i_corrected     (i_corrected),
+      .i_image_error   (i_image_error),
       .i_commit_refused(commit_refused),
-      .i_select(ar_addr_r[WORD_LSB+:COUNTER_INDEX_W]),
-      .o_value(counter_value)
+      .i_lost_count    (i_lost_count),
+      .i_select        (ar_addr_r[WORD_LSB+:COUNTER_INDEX_W]),
+      .o_value         (counter_value)
   );
 
   // protection bits and the epoch are not shown, and byte offsets are dropped
@@ -603,6 +741,43 @@ module sk_csr
         end
       end
       REG_COUNTER: read_data = counter_value;
+      REG_SCRUB_CONTROL: begin
+        read_data[ENABLE_BIT] = scrub_enable_r;
+        read_data[UPPER_LSB+:INTERVAL_W] = scrub_interval_r;
+      end
+      REG_SCRUB_PASSES: read_data = i_scrub_passes;
+      REG_INJECT: begin
+        read_data[MEM_ID_W-1:0] = inject_mem_id_r;
+        read_data[TWO_BIT] = inject_two_r;
+        read_data[VALID_BIT] = i_inject_armed;
+      end
+      REG_INJECT_POS: begin
+        read_data[INJ_POS_W-1:0] = inject_pos0_r;
+        read_data[UPPER_LSB+:INJ_POS_W] = inject_pos1_r;
+      end
+      REG_CORR_LAST: begin
+        read_data[ROW_W-1:0] = i_corr_last_row;
+        read_data[UPPER_LSB+:MEM_ID_W] = i_corr_last_mem_id;
+        read_data[VALID_BIT] = i_corr_last_valid;
+      end
+      REG_UE_LOG: begin
+        read_data[ROW_W-1:0] = i_ue_head_row;
+        read_data[UPPER_LSB+:MEM_ID_W] = i_ue_head_mem_id;
+        read_data[SCRUB_BIT] = i_ue_head_scrub;
+        read_data[VALID_BIT] = i_ue_head_valid;
+      end
+      REG_UE_LOG_STATUS: begin
+        read_data[LOG_COUNT_W-1:0]   = i_ue_count;
+        read_data[UPPER_LSB+:HALF_W] = i_ue_lost;
+      end
+      REG_STATS_STATUS: begin
+        read_data[BUSY_BIT] = i_snap_busy;
+        read_data[HELD_BIT] = i_snap_valid;
+      end
+      REG_STATS_PACKETS: read_data = i_snap_packets;
+      REG_STATS_BYTES_LO: read_data = i_snap_bytes[DATA_W-1:0];
+      REG_STATS_BYTES_HI: read_data[BYTES_HIGH_W-1:0] = i_snap_bytes[DATA_W+:BYTES_HIGH_W];
+      REG_STATS_FLAGS: read_data[FLAGS_W-1:0] = i_snap_flags;
       default: begin
         if (write_only(read_reg)) read_resp = RESP_SLVERR;
       end
@@ -621,6 +796,9 @@ module sk_csr
 
   logic read_capture;
   assign read_capture = ar_valid_r && read_advance;
+
+  // the log head is taken into the read data in the cycle it is popped
+  assign o_ue_pop = read_capture && read_reg == REG_UE_LOG;
 
   always_ff @(posedge i_clk) begin
     if (read_capture) begin
@@ -684,10 +862,17 @@ module sk_csr
   ));
 
   a_one_b_outstanding :
-  assert property ($onehot0({b_pending, commit_wait, bounds_wait, load_start}));
+  assert property ($onehot0({b_pending, commit_wait, bounds_wait, load_start, stats_wait}));
 
   a_decode_never_stalls :
-  assert property (write_valid_r |-> !bvalid_r && !commit_wait_r && !bounds_wait_r);
+  assert property (write_valid_r |-> !bvalid_r && !commit_wait_r && !bounds_wait_r &&
+      !stats_wait_r);
+
+  a_snap_waits :
+  assert property (stats_wait |-> !o_csr_awready);
+
+  a_snap_rule_held :
+  assert property (stats_wait_r |-> $stable(o_snap_rule));
 
   a_commit_rsp_expected :
   assert property (i_commit_rsp.valid |-> commit_wait_r);
@@ -702,7 +887,7 @@ module sk_csr
   a_no_write_before_apply :
   assert property (commit_done |=> !(o_desc_write.valid || o_default_write.valid ||
       o_fail_write.valid || o_commit_req.valid || o_bounds_write.valid || o_spill_load.valid ||
-      o_spill_disarm.valid));
+      o_spill_disarm.valid || o_inject || o_snap));
 
   a_one_command :
   assert property ($onehot0(
@@ -713,7 +898,9 @@ module sk_csr
         o_commit_req.valid,
         o_bounds_write.valid,
         o_spill_load.valid,
-        o_spill_disarm.valid
+        o_spill_disarm.valid,
+        o_inject,
+        o_snap
       }
   ));
 

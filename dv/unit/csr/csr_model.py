@@ -37,8 +37,25 @@ SPILL_SELECT = 0x0C8
 SPILL_STATE = 0x0CC
 DEFAULT_ACTION = 0x100
 COUNTERS = 0x200
+SCRUB_CONTROL = 0x300
+SCRUB_PASSES = 0x304
+INJECT = 0x310
+INJECT_POS = 0x314
+CORR_LAST = 0x320
+UE_LOG = 0x330
+UE_LOG_STATUS = 0x334
+STATS_CMD = 0x400
+STATS_STATUS = 0x404
+STATS_PACKETS = 0x408
+STATS_BYTES_LO = 0x40C
+STATS_BYTES_HI = 0x410
+STATS_FLAGS = 0x414
 
-# counter indices; 7 (corrected errors) and 10 (lost reports) are not mapped yet
+RULE_ID_MASK = (1 << 15) - 1
+INJ_POS_MASK = (1 << 10) - 1
+MEM_ID_MASK = 0x7F
+
+# counter indices
 COUNT_KEYS = 0
 COUNT_RESULTS = 1
 COUNT_HITS = 2
@@ -46,10 +63,12 @@ COUNT_SPILL_HITS = 3
 COUNT_MISSES = 4
 COUNT_UNCORRECTABLE = 5
 COUNT_BAD_KEYS = 6
+COUNT_CORRECTED = 7
 COUNT_IMAGE_ERRORS = 8
 COUNT_COMMIT_REFUSALS = 9
+COUNT_LOST_REPORTS = 10
 COUNTER_SLOTS = 11
-MAPPED_COUNTERS = (0, 1, 2, 3, 4, 5, 6, 8, 9)
+MAPPED_COUNTERS = tuple(range(COUNTER_SLOTS))
 
 # result event bits, key in the top bit
 EVENT_KEY = 6
@@ -64,14 +83,23 @@ EVENT_COUNTERS = {
 
 INT_COMMIT_REFUSED = 1 << 0
 INT_IMAGE_ERROR = 1 << 1
-INT_IMPLEMENTED = INT_COMMIT_REFUSED | INT_IMAGE_ERROR
+INT_UNCORRECTABLE = 1 << 2
+INT_LOG_OVERFLOW = 1 << 3
+INT_STATS_SATURATED = 1 << 4
+INT_IMPLEMENTED = 0x1F
 
-READ_ONLY = {ID, CONFIG0, CONFIG1, STATUS, COMMIT_STATUS, REGION_STATE, SPILL_STATE}
-WRITE_ONLY = {COMMIT, DESC_WRITE, SPILL_LOAD, SPILL_DISARM}
+READ_ONLY = {
+    ID, CONFIG0, CONFIG1, STATUS, COMMIT_STATUS, REGION_STATE, SPILL_STATE, SCRUB_PASSES,
+    CORR_LAST, UE_LOG, UE_LOG_STATUS, STATS_STATUS, STATS_PACKETS, STATS_BYTES_LO,
+    STATS_BYTES_HI, STATS_FLAGS,
+}
+WRITE_ONLY = {COMMIT, DESC_WRITE, SPILL_LOAD, SPILL_DISARM, STATS_CMD}
 SINGLE = {
     ID, CONFIG0, CONFIG1, STATUS, INT_STATUS, INT_ENABLE, FAIL_ACTION, COMMIT, COMMIT_STATUS,
     DESC_DATA0, DESC_DATA1, DESC_WRITE, REGION_SELECT, REGION_BOUNDS, REGION_STATE, SPILL_LOAD,
-    SPILL_DISARM, SPILL_SELECT, SPILL_STATE,
+    SPILL_DISARM, SPILL_SELECT, SPILL_STATE, SCRUB_CONTROL, SCRUB_PASSES, INJECT, INJECT_POS,
+    CORR_LAST, UE_LOG, UE_LOG_STATUS, STATS_CMD, STATS_STATUS, STATS_PACKETS, STATS_BYTES_LO,
+    STATS_BYTES_HI, STATS_FLAGS,
 }
 
 
@@ -116,6 +144,8 @@ class Snapshot:
     init_done: int
     update_idle: int
     epoch: int
+    ecc: dict
+    stats: dict
 
 
 @dataclass
@@ -139,6 +169,8 @@ class CsrModel:
     wait_commit: bool = False
     wait_bounds: bool = False
     wait_load: bool = False
+    wait_stats: bool = False
+    stats_rule: int = 0
 
     def __post_init__(self):
         self.reset()
@@ -156,6 +188,12 @@ class CsrModel:
             "commit_code": COMMIT_OK,
             "commit_refusals": 0,
             "stage": [0] * STAGE_WORDS,
+            "scrub_enable": 0,
+            "scrub_interval": 0,
+            "inject_mem_id": 0,
+            "inject_two": 0,
+            "inject_pos0": 0,
+            "inject_pos1": 0,
         }
         self.counts = [0] * COUNTER_SLOTS
         self.event_pipe = [0] * COUNTER_SLOTS
@@ -165,6 +203,8 @@ class CsrModel:
         self.wait_commit = False
         self.wait_bounds = False
         self.wait_load = False
+        self.wait_stats = False
+        self.stats_rule = 0
 
     # selections as the registers hold them
     def region_key(self):
@@ -181,7 +221,7 @@ class CsrModel:
         return int(bool(r["int_status"] & r["int_enable"]))
 
     def write_slot_free(self, bready):
-        if self.wait_commit or self.wait_bounds or self.wait_load:
+        if self.wait_commit or self.wait_bounds or self.wait_load or self.wait_stats:
             return False
         return not self.b_valid or bool(bready)
 
@@ -190,6 +230,12 @@ class CsrModel:
         if self.wait_commit and commit_rsp_valid:
             return True, OKAY if commit_code == COMMIT_OK else SLVERR
         return self.b_valid, self.b_resp
+
+    def snap_due(self, snap_busy):
+        """Rule of the snapshot command given to the statistics unit in this cycle, or None."""
+        if self.wait_stats and not snap_busy:
+            return self.stats_rule
+        return None
 
     def expect_command(self, cycle, command):
         assert cycle not in self.commands, "model issued two commands for one cycle"
@@ -260,6 +306,27 @@ class CsrModel:
             if index >= p.profiles:
                 return SLVERR
             self.expect_command(nxt, Command("default", (index, data & ACTION_MASK)))
+        elif name == SCRUB_CONTROL:
+            r["scrub_enable"] = data & 1
+            r["scrub_interval"] = data >> 16 & 0xFFFF
+        elif name == INJECT_POS:
+            r["inject_pos0"] = data & INJ_POS_MASK
+            r["inject_pos1"] = data >> 16 & INJ_POS_MASK
+        elif name == INJECT:
+            r["inject_mem_id"] = data & MEM_ID_MASK
+            r["inject_two"] = data >> 16 & 1
+            fields = (
+                data >> 31 & 1, r["inject_mem_id"], r["inject_two"], r["inject_pos0"],
+                r["inject_pos1"],
+            )
+            self.expect_command(nxt, Command("inject", fields))
+        elif name == STATS_CMD:
+            rule = data & RULE_ID_MASK
+            if rule >= p.rules:
+                return SLVERR
+            self.wait_stats = True
+            self.stats_rule = rule
+            return None
         return OKAY
 
     def edge(self, cycle, inputs, handshake):
@@ -295,6 +362,10 @@ class CsrModel:
             self.wait_load = False
             self.b_valid = True
             self.b_resp = OKAY if inputs["spill_load_ok"] else SLVERR
+        if self.snap_due(inputs["snap_busy"]) is not None:
+            self.wait_stats = False
+            self.b_valid = True
+            self.b_resp = OKAY
 
         # interrupt sources; a write-one-to-clear in the same cycle loses to them
         int_set = 0
@@ -302,6 +373,12 @@ class CsrModel:
             int_set |= INT_COMMIT_REFUSED
         if inputs["image_error"]:
             int_set |= INT_IMAGE_ERROR
+        if inputs["uncorrectable"]:
+            int_set |= INT_UNCORRECTABLE
+        if inputs["log_overflow"]:
+            int_set |= INT_LOG_OVERFLOW
+        if inputs["stats_saturated"]:
+            int_set |= INT_STATS_SATURATED
 
         # counters see their events one cycle late
         for index in range(COUNTER_SLOTS):
@@ -311,8 +388,10 @@ class CsrModel:
         pipe[COUNT_KEYS] = int(bool(inputs["key_accepted"] or (events >> EVENT_KEY) & 1))
         for bit, index in EVENT_COUNTERS.items():
             pipe[index] = (events >> bit) & 1
+        pipe[COUNT_CORRECTED] = int(bool(inputs["corrected"]))
         pipe[COUNT_IMAGE_ERRORS] = int(bool(inputs["image_error"]))
         pipe[COUNT_COMMIT_REFUSALS] = int(bool(commit_refused))
+        pipe[COUNT_LOST_REPORTS] = inputs["lost_count"]
         self.event_pipe = pipe
 
         if handshake is not None:
@@ -340,6 +419,8 @@ class CsrModel:
             init_done=inputs["init_done"],
             update_idle=inputs["update_idle"],
             epoch=inputs["epoch"],
+            ecc=stubs.ecc_view(),
+            stats=stubs.stats_view(),
         )
 
     def read(self, address, snap):
@@ -400,4 +481,34 @@ class CsrModel:
             return snap.default_staged[index], OKAY
         if name == COUNTERS:
             return snap.counts[index], OKAY
+        ecc = snap.ecc
+        stats = snap.stats
+        if name == SCRUB_CONTROL:
+            return r["scrub_enable"] | r["scrub_interval"] << 16, OKAY
+        if name == SCRUB_PASSES:
+            return ecc["passes"], OKAY
+        if name == INJECT:
+            return r["inject_mem_id"] | r["inject_two"] << 16 | ecc["armed"] << 31, OKAY
+        if name == INJECT_POS:
+            return r["inject_pos0"] | r["inject_pos1"] << 16, OKAY
+        if name == CORR_LAST:
+            valid, memory, row = ecc["corr_last"]
+            return row | memory << 16 | valid << 31, OKAY
+        if name == UE_LOG:
+            if not ecc["log"]:
+                return 0, OKAY
+            scrub, memory, row = ecc["log"][0]
+            return row | memory << 16 | scrub << 30 | 1 << 31, OKAY
+        if name == UE_LOG_STATUS:
+            return len(ecc["log"]) | ecc["lost"] << 16, OKAY
+        if name == STATS_STATUS:
+            return stats["busy"] | stats["valid"] << 1, OKAY
+        if name == STATS_PACKETS:
+            return stats["packets"], OKAY
+        if name == STATS_BYTES_LO:
+            return stats["bytes"] & 0xFFFFFFFF, OKAY
+        if name == STATS_BYTES_HI:
+            return stats["bytes"] >> 32 & 0xFF, OKAY
+        if name == STATS_FLAGS:
+            return stats["flags"], OKAY
         raise AssertionError(f"read of {address:#x} not modelled")

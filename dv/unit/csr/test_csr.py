@@ -26,11 +26,18 @@ COMMAND_SIGNALS = {
     ),
     "load": ("spill_load_valid", ("spill_load_entry", "spill_load_owner", "spill_load_data")),
     "disarm": ("spill_disarm_valid", ("spill_disarm_entry",)),
+    "inject": (
+        "inject",
+        ("inject_arm", "inject_mem_id", "inject_two", "inject_pos0", "inject_pos1"),
+    ),
 }
+
+LOG_DEPTH = 8
 
 
 class Stubs:
-    """Stand-ins for the units behind the registers: the root, update and spill units."""
+    """Stand-ins for the units behind the registers: the root, update, spill, ECC and
+    statistics units."""
 
     def __init__(self, params, rng):
         self.params = params
@@ -41,6 +48,10 @@ class Stubs:
         self.free = [rng.random() < 0.7 for _ in range(64)]
         self.commit_due = None
         self.bounds_due = None
+        self.take_rate = 0.05
+        self.log_rate = 0.05
+        self.ecc_churn = True
+        self.stats_busy_cycles = (1, 10)
         self.reset()
 
     def reset(self):
@@ -48,6 +59,64 @@ class Stubs:
         self.default_staged = [m.ACTION_RESET] * 64
         self.commit_due = None
         self.bounds_due = None
+        self.passes = 0
+        self.armed = 0
+        self.corr_last = (0, 0, 0)
+        self.log = []
+        self.lost = 0
+        self.snap_end = None
+        self.snap_valid = 0
+        self.snap_counts = (0, 0, 0)
+
+    def ecc_view(self):
+        return {
+            "passes": self.passes,
+            "armed": self.armed,
+            "corr_last": self.corr_last,
+            "log": list(self.log),
+            "lost": self.lost,
+        }
+
+    def stats_view(self):
+        packets, octets, flags = self.snap_counts
+        return {
+            "busy": int(self.snap_end is not None),
+            "valid": self.snap_valid,
+            "packets": packets,
+            "bytes": octets,
+            "flags": flags,
+        }
+
+    def start_snapshot(self, cycle):
+        low, high = self.stats_busy_cycles
+        self.snap_end = cycle + self.rng.randint(low, high)
+        self.snap_valid = 0
+
+    def stats_edge(self, cycle):
+        """The snapshot ends at the edge after its last busy cycle."""
+        if self.snap_end is not None and cycle >= self.snap_end:
+            rng = self.rng
+            self.snap_end = None
+            self.snap_valid = 1
+            self.snap_counts = (rng.getrandbits(32), rng.getrandbits(40), rng.getrandbits(2))
+
+    def ecc_edge(self, pop):
+        rng = self.rng
+        if pop and self.log:
+            self.log.pop(0)
+        if not self.ecc_churn:
+            return
+        if self.armed and rng.random() < self.take_rate:
+            self.armed = 0
+        if rng.random() < self.log_rate:
+            if len(self.log) < LOG_DEPTH:
+                self.log.append((rng.getrandbits(1), rng.getrandbits(7), rng.getrandbits(16)))
+            else:
+                self.lost = min(self.lost + 1, 0xFFFF)
+        if rng.random() < 0.05:
+            self.corr_last = (1, rng.getrandbits(7), rng.getrandbits(16))
+        if rng.random() < 0.02:
+            self.passes = (self.passes + 1) & 0xFFFFFFFF
 
     def region_bounds_of(self, key):
         if key not in self.region_bounds:
@@ -120,6 +189,12 @@ class CsrBench:
         self.w_delays = [0, 0, 0, 1, 2]
         self.ar_rate = 0.8
         self.image_error_rate = 0.02
+        self.ecc_event_rate = 0.02
+        self.lost_counts = [1, 1, 2, 3, 130]
+        self.pop_cycles = set()
+        self.pops = 0
+        self.ue_reads = 0
+        self.snap_cycles = []
         self.idle_inputs()
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
 
@@ -131,7 +206,10 @@ class CsrBench:
         for name in (
             "default_staged fail_action commit_rsp_valid commit_rsp_code bounds_done bounds_ok "
             "region_bounds region_state region_pending spill_load_ok spill_state init_done "
-            "update_idle key_accepted events image_error epoch"
+            "update_idle key_accepted events image_error epoch scrub_passes inject_armed corrected "
+            "corr_last_valid corr_last_mem_id corr_last_row ue_head_valid ue_head_scrub "
+            "ue_head_mem_id ue_head_row ue_count ue_lost uncorrectable log_overflow lost_count "
+            "snap_busy snap_valid snap_packets snap_bytes snap_flags stats_saturated"
         ).split():
             getattr(dut, name).value = 0
 
@@ -243,6 +321,36 @@ class CsrBench:
         dut.events.value = events
         dut.image_error.value = image_error
 
+        # ecc and statistics units
+        ecc = stubs.ecc_view()
+        stats = stubs.stats_view()
+        dut.scrub_passes.value = ecc["passes"]
+        dut.inject_armed.value = ecc["armed"]
+        dut.corr_last_valid.value, dut.corr_last_mem_id.value, dut.corr_last_row.value = ecc[
+            "corr_last"
+        ]
+        head = ecc["log"][0] if ecc["log"] else (0, 0, 0)
+        dut.ue_head_valid.value = int(bool(ecc["log"]))
+        dut.ue_head_scrub.value, dut.ue_head_mem_id.value, dut.ue_head_row.value = head
+        dut.ue_count.value = len(ecc["log"])
+        dut.ue_lost.value = ecc["lost"]
+        dut.snap_busy.value = stats["busy"]
+        dut.snap_valid.value = stats["valid"]
+        dut.snap_packets.value = stats["packets"]
+        dut.snap_bytes.value = stats["bytes"]
+        dut.snap_flags.value = stats["flags"]
+        rate = 0 if quiet else self.ecc_event_rate
+        corrected = int(rng.random() < rate)
+        uncorrectable = int(rng.random() < rate)
+        log_overflow = int(rng.random() < rate)
+        stats_saturated = int(rng.random() < rate)
+        lost_count = rng.choice(self.lost_counts) if rng.random() < rate else 0
+        dut.corrected.value = corrected
+        dut.uncorrectable.value = uncorrectable
+        dut.log_overflow.value = log_overflow
+        dut.stats_saturated.value = stats_saturated
+        dut.lost_count.value = lost_count
+
         # master: address and data together, or data a little late
         if self.current_write is None and self.write_queue:
             self.current_write = self.write_queue.popleft()
@@ -288,6 +396,12 @@ class CsrBench:
             "image_error": image_error,
             "key_accepted": key_accepted,
             "events": events,
+            "corrected": corrected,
+            "uncorrectable": uncorrectable,
+            "log_overflow": log_overflow,
+            "stats_saturated": stats_saturated,
+            "lost_count": lost_count,
+            "snap_busy": stats["busy"],
             **self.status,
         }
         snap = model.snapshot(stubs, inputs)
@@ -301,6 +415,9 @@ class CsrBench:
         bvalid = int(dut.s_csr_bvalid.value)
         bresp = int(dut.s_csr_bresp.value)
         rvalid = int(dut.s_csr_rvalid.value)
+        pop = int(dut.ue_pop.value)
+        snap = int(dut.snap.value)
+        snap_rule = int(dut.snap_rule.value)
 
         handshake = None
         if not self.rst_n:
@@ -309,6 +426,15 @@ class CsrBench:
                 "handshake signal high in reset",
             )
         else:
+            # the snapshot command waits for the statistics unit to be free
+            due = model.snap_due(stats["busy"])
+            self.check(snap == int(due is not None), f"snap {snap}, expected {int(due is not None)}")
+            if snap and due is not None:
+                self.check(snap_rule == due, f"snapshot of rule {snap_rule}, expected {due}")
+                self.snap_cycles.append(cycle)
+            if pop:
+                self.pop_cycles.add(cycle)
+                self.pops += 1
             expect_ready = int(awvalid and wvalid and model.write_slot_free(bready))
             self.check(awready == expect_ready, f"awready {awready}, expected {expect_ready}")
             self.check(wready == awready, "wready differs from awready")
@@ -348,6 +474,11 @@ class CsrBench:
 
         if self.rst_n and not in_reset_busy:
             self.stub_edge(commit_valid)
+            if snap:
+                stubs.start_snapshot(cycle)
+            else:
+                stubs.stats_edge(cycle)
+            stubs.ecc_edge(pop)
         elif not self.rst_n:
             stubs.reset()
             self.writes_open.clear()
@@ -381,10 +512,14 @@ class CsrBench:
         # interrupt follows the visible registers
         self.check(int(dut.irq.value) == model.irq(), f"irq {int(dut.irq.value)}, expected {model.irq()}")
 
-        # read data against the state sampled one cycle before the data appeared
+        # read data against the state sampled one cycle before the data appeared; a
+        # log read pops the log in exactly that cycle
+        first_log_read = False
         if int(dut.s_csr_rvalid.value) and self.reads_open:
             read = self.reads_open[0]
             if "first" not in read:
+                first_log_read = m.decode(read["address"])[0] == m.UE_LOG
+                self.ue_reads += int(first_log_read)
                 self.check(cycle - read["cycle"] >= 2, "read data earlier than two cycles")
                 snap = self.snapshots.get(cycle - 1)
                 data, resp = model.read(read["address"], snap)
@@ -394,6 +529,8 @@ class CsrBench:
                     f"read {read['address']:#06x}: got {got[0]:#x}/{got[1]}, expected {data:#x}/{resp}",
                 )
                 read["data"], read["resp"] = got
+        popped = (cycle - 1) in self.pop_cycles
+        self.check(popped == first_log_read, f"log pop {int(popped)}, log read {int(first_log_read)}")
 
     def stub_edge(self, commit_valid):
         """The stubs act on the commands seen in this cycle."""
@@ -414,6 +551,8 @@ class CsrBench:
                 pipeline, region, mem, bounds = command.fields
                 ok = int(rng.random() < 0.7)
                 stubs.bounds_due = (cycle + 1 + rng.randrange(5), ok, (pipeline, region, mem), bounds)
+            elif command.kind == "inject":
+                stubs.armed = command.fields[0]
         self.observed_commands = []
 
     def finish(self):
@@ -425,7 +564,9 @@ def all_offsets(params):
     offsets += [m.SPILL_STAGE + 4 * i for i in range(m.STAGE_WORDS)]
     offsets += [m.DEFAULT_ACTION + 4 * p for p in range(64)]
     offsets += [m.COUNTERS + 4 * i for i in range(16)]
-    return offsets
+    offsets += [m.SCRUB_CONTROL + 4 * i for i in range(16)]
+    offsets += [m.STATS_CMD + 4 * i for i in range(8)]
+    return sorted(set(offsets))
 
 
 def random_write(bench):
@@ -443,6 +584,7 @@ def random_write(bench):
                 m.DESC_WRITE, m.REGION_SELECT, m.REGION_BOUNDS, m.SPILL_LOAD, m.SPILL_DISARM,
                 m.SPILL_SELECT, m.ID, m.COUNTERS, m.REGION_STATE,
                 m.SPILL_STAGE + 4 * rng.randrange(16), m.DEFAULT_ACTION + 4 * rng.randrange(64),
+                m.SCRUB_CONTROL, m.INJECT, m.INJECT_POS, m.STATS_CMD, m.UE_LOG, m.STATS_STATUS,
             ]
         )
     if address == m.DESC_WRITE or address == m.COMMIT:
@@ -453,6 +595,8 @@ def random_write(bench):
         data = rng.randrange(p.regions + 2) | rng.randrange(4) << 8 | rng.randrange(11) << 12
     elif address in (m.SPILL_LOAD, m.SPILL_DISARM):
         data = rng.randrange(64) | rng.randrange(p.profiles + 2) << 8
+    elif address == m.STATS_CMD:
+        data = rng.randrange(p.rules) if rng.random() < 0.8 else rng.getrandbits(32)
     else:
         data = rng.getrandbits(32)
     strobe = 0xF if rng.random() < 0.93 else rng.randrange(15)
@@ -478,7 +622,8 @@ async def start(dut, seed, **options):
 async def reset_values(dut):
     bench = await start(dut, 1, event_rate=0.0)
     bench.quiet_events = True
-    for address in all_offsets(bench.params) + [0x3FC, 0x0404, 0xFFFC, 0x0300]:
+    bench.stubs.ecc_churn = False
+    for address in all_offsets(bench.params) + [0x3FC, 0x0418, 0xFFFC, 0x0301]:
         bench.queue_read(address)
     await bench.drain()
     bench.finish()
@@ -487,10 +632,16 @@ async def reset_values(dut):
     assert by_address[m.ID]["data"] == m.ID_VALUE
     assert by_address[m.FAIL_ACTION]["data"] == m.ACTION_RESET
     assert by_address[m.INT_ENABLE]["data"] == 0
-    assert by_address[m.COUNTERS + 4 * 7]["resp"] == m.DECERR
-    assert by_address[m.COUNTERS + 4 * 10]["resp"] == m.DECERR
+    assert by_address[m.COUNTERS + 4 * 7]["resp"] == m.OKAY
+    assert by_address[m.COUNTERS + 4 * 10]["resp"] == m.OKAY
+    assert by_address[m.COUNTERS + 4 * 11]["resp"] == m.DECERR
     assert by_address[m.COMMIT]["resp"] == m.SLVERR
-    assert by_address[0x0300]["resp"] == m.DECERR
+    assert by_address[m.STATS_CMD]["resp"] == m.SLVERR
+    assert by_address[0x0308]["resp"] == m.DECERR
+    for address in (m.SCRUB_CONTROL, m.SCRUB_PASSES, m.INJECT, m.INJECT_POS, m.CORR_LAST,
+                    m.UE_LOG, m.UE_LOG_STATUS, m.STATS_STATUS, m.STATS_PACKETS, m.STATS_FLAGS):
+        assert by_address[address]["resp"] == m.OKAY, hex(address)
+        assert by_address[address]["data"] == 0, hex(address)
 
 
 @cocotb.test()
@@ -500,14 +651,19 @@ async def write_refusals(dut):
     writes = [
         bench.queue_write(m.ID, 1),
         bench.queue_write(m.COUNTERS, 1),
-        bench.queue_write(m.COUNTERS + 4 * 7, 1),
-        bench.queue_write(0x0300, 1),
+        bench.queue_write(m.COUNTERS + 4 * 11, 1),
+        bench.queue_write(0x0308, 1),
         bench.queue_write(m.SPILL_SELECT, 5, strobe=0x7),
         bench.queue_write(m.DESC_WRITE, p.profiles),
         bench.queue_write(m.SPILL_DISARM, 63 if p.spill < 64 else 0),
         bench.queue_write(m.DEFAULT_ACTION + 4 * 63, 1),
         bench.queue_write(m.REGION_SELECT, 10 << 12),
         bench.queue_write(m.REGION_BOUNDS, 0x00100000),
+        bench.queue_write(m.COUNTERS + 4 * 7, 1),
+        bench.queue_write(m.UE_LOG, 1),
+        bench.queue_write(m.STATS_PACKETS, 1),
+        bench.queue_write(m.INJECT, 1 << 31 | 5, strobe=0xE),
+        bench.queue_write(m.STATS_CMD, p.rules if p.rules <= m.RULE_ID_MASK else 1 << 15),
     ]
     for _ in writes:
         await bench.drain()
@@ -516,8 +672,10 @@ async def write_refusals(dut):
     bench.finish()
     responses = [w["resp"] for w in writes]
     assert responses[:5] == [m.SLVERR, m.SLVERR, m.DECERR, m.DECERR, m.SLVERR], responses
-    assert responses[9] == m.SLVERR, responses
+    assert responses[9:14] == [m.SLVERR] * 5, responses
+    assert responses[14] == (m.SLVERR if p.rules <= m.RULE_ID_MASK else m.OKAY), responses
     assert all(r["data"] == 0 for r in bench.read_results)
+    assert (bench.snap_cycles == []) == (p.rules <= m.RULE_ID_MASK), bench.snap_cycles
 
 
 @cocotb.test()
@@ -609,7 +767,8 @@ async def interrupts_and_counters(dut):
     for _ in range(60):
         bench.image_error_rate = bench.rng.choice([0.0, 0.02, 0.5])
         await bench.run(bench.rng.randrange(20))
-        bench.queue_write(m.INT_STATUS, bench.rng.getrandbits(2))
+        bench.ecc_event_rate = bench.rng.choice([0.0, 0.02, 0.3])
+        bench.queue_write(m.INT_STATUS, bench.rng.getrandbits(5))
         bench.queue_read(m.INT_STATUS)
         bench.queue_read(m.COUNTERS + 4 * bench.rng.choice(m.MAPPED_COUNTERS))
         if bench.rng.random() < 0.2:
@@ -624,7 +783,10 @@ async def interrupts_and_counters(dut):
     await bench.drain()
     bench.finish()
     counts = [r["data"] for r in bench.read_results[-len(m.MAPPED_COUNTERS):]]
-    assert counts[0] > 100 and counts[-1] > 0, counts
+    assert counts[0] > 100 and counts[m.COUNT_COMMIT_REFUSALS] > 0, counts
+    assert counts[m.COUNT_CORRECTED] > 0, counts
+    # several reports lost in one cycle count one each
+    assert counts[m.COUNT_LOST_REPORTS] > 130, counts
 
 
 @cocotb.test()
@@ -689,3 +851,70 @@ async def refusal_count_saturates(dut):
     refused = sum(w["resp"] == m.SLVERR for w in commits)
     assert refused >= 3, refused
     assert bench.read_results[-1]["data"] >> 16 == 0xFFFF
+
+
+@cocotb.test()
+async def ecc_registers(dut):
+    bench = await start(dut, 11)
+    rng = bench.rng
+    for _ in range(80):
+        choice = rng.random()
+        if choice < 0.2:
+            bench.queue_write(m.SCRUB_CONTROL, rng.getrandbits(32))
+            bench.queue_read(m.SCRUB_CONTROL)
+        elif choice < 0.5:
+            bench.queue_write(m.INJECT_POS, rng.getrandbits(32))
+            bench.queue_write(m.INJECT, rng.getrandbits(32))
+            bench.queue_read(m.INJECT)
+            bench.queue_read(m.INJECT_POS)
+        else:
+            for _ in range(rng.randrange(1, 10)):
+                bench.queue_read(m.UE_LOG)
+            bench.queue_read(m.UE_LOG_STATUS)
+            bench.queue_read(m.CORR_LAST)
+            bench.queue_read(m.SCRUB_PASSES)
+        if rng.random() < 0.3:
+            await bench.drain()
+    await bench.drain()
+    # a full log drains one entry a read, then reads zero
+    bench.stubs.log_rate = 0.0
+    bench.stubs.log = [(1, 0x40, 7)] * LOG_DEPTH
+    reads = [bench.queue_read(m.UE_LOG) for _ in range(LOG_DEPTH + 2)]
+    await bench.drain()
+    bench.finish()
+    assert [r["data"] for r in reads] == [1 << 31 | 1 << 30 | 0x40 << 16 | 7] * LOG_DEPTH + [0, 0]
+    assert bench.pops == bench.ue_reads and bench.pops > 100, (bench.pops, bench.ue_reads)
+    injects = [w for w in bench.write_results if w["address"] == m.INJECT]
+    assert len(injects) > 10 and all(w["resp"] == m.OKAY for w in injects)
+
+
+@cocotb.test()
+async def stats_snapshots(dut):
+    bench = await start(dut, 12)
+    rng = bench.rng
+    p = bench.params
+    for block in range(20):
+        bench.stubs.stats_busy_cycles = rng.choice([(1, 2), (1, 10), (8, 20)])
+        bench.w_delays = rng.choice([[0], [0, 0, 0, 1, 2]])
+        bench.bready = rng.choice([0.3, 1.0])
+        for _ in range(rng.randrange(1, 6)):
+            bench.queue_write(m.STATS_CMD, rng.randrange(p.rules))
+            if rng.random() < 0.5:
+                bench.queue_write(m.FAIL_ACTION, rng.getrandbits(29))
+        for address in (m.STATS_STATUS, m.STATS_PACKETS, m.STATS_BYTES_LO, m.STATS_BYTES_HI,
+                        m.STATS_FLAGS):
+            bench.queue_read(address)
+        await bench.drain()
+        await bench.run(rng.randrange(25))
+        for address in (m.STATS_STATUS, m.STATS_PACKETS, m.STATS_BYTES_LO, m.STATS_BYTES_HI,
+                        m.STATS_FLAGS):
+            bench.queue_read(address)
+        await bench.drain()
+    bench.finish()
+    commands = [w for w in bench.write_results if w["address"] == m.STATS_CMD]
+    assert len(commands) == len(bench.snap_cycles) and all(w["resp"] == m.OKAY for w in commands)
+    # some commands found the unit busy and were held
+    held = sum(1 for w, snap in zip(commands, bench.snap_cycles) if snap > w["cycle"] + 1)
+    assert held > 5, held
+    statuses = [r["data"] for r in bench.read_results if r["address"] == m.STATS_STATUS]
+    assert 2 in statuses and any(s & 1 for s in statuses), statuses
