@@ -240,6 +240,11 @@ module sk_csr
     return 32'(profile) < PROFILES;
   endfunction
 
+  function automatic logic region_in_range(logic [REGION_W-1:0] index, logic [TREE_W-1:0] pipeline,
+                                           logic [MEM_W-1:0] mem);
+    return 32'(index) < REGIONS && 32'(pipeline) < TREES && mem <= MEM_ACTION;
+  endfunction
+
   // write channel state
   logic bvalid_r;
   logic [RESP_W-1:0] bresp_r;
@@ -290,10 +295,7 @@ module sk_csr
   logic commit_done;
   logic commit_refused;
   logic [RESP_W-1:0] commit_resp;
-  logic region_selected;
-
-  assign region_selected = 32'(region_index_r) < REGIONS && 32'(region_pipeline_r) < TREES &&
-      region_mem_r <= MEM_ACTION;
+  logic region_selected_r;
 
   // write decode
   logic write_accept;
@@ -318,9 +320,9 @@ module sk_csr
           write_immediate = 1'b0;
         end
         REG_REGION_BOUNDS: begin
-          write_accept = region_selected;
-          write_immediate = !region_selected;
-          write_resp = region_selected ? RESP_OKAY : RESP_SLVERR;
+          write_accept = region_selected_r;
+          write_immediate = !region_selected_r;
+          write_resp = region_selected_r ? RESP_OKAY : RESP_SLVERR;
         end
         REG_SPILL_LOAD: begin
           write_accept = 1'b1;
@@ -473,6 +475,7 @@ module sk_csr
       region_index_r <= '0;
       region_pipeline_r <= '0;
       region_mem_r <= '0;
+      region_selected_r <= region_in_range('0, '0, '0);
       spill_select_r <= '0;
       scrub_enable_r <= 1'b0;
       scrub_interval_r <= '0;
@@ -487,6 +490,9 @@ module sk_csr
         region_index_r <= i_csr_wdata[REGION_W-1:0];
         region_pipeline_r <= i_csr_wdata[TREE_LSB+:TREE_W];
         region_mem_r <= i_csr_wdata[MEM_LSB+:MEM_W];
+        region_selected_r <= region_in_range(
+            i_csr_wdata[REGION_W-1:0], i_csr_wdata[TREE_LSB+:TREE_W], i_csr_wdata[MEM_LSB+:MEM_W]
+        );
       end
       if (word_is(port_word, CSR_SPILL_SELECT)) spill_select_r <= i_csr_wdata[SPILL_INDEX_W-1:0];
       if (word_is(port_word, CSR_SCRUB_CONTROL)) begin
@@ -658,9 +664,23 @@ module sk_csr
     end
   end
 
+  // the read register is decoded from the port address so the read mux starts at a flop
+  reg_e read_reg_r;
+  logic read_bounds_r;
+  logic read_state_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ar_addr_r <= '0;
-    else if (read_fire) ar_addr_r <= i_csr_araddr;
+    if (!i_rst_n) begin
+      ar_addr_r <= '0;
+      read_reg_r <= decode('0);
+      read_bounds_r <= decode('0) == REG_REGION_BOUNDS;
+      read_state_r <= decode('0) == REG_REGION_STATE;
+    end else if (read_fire) begin
+      ar_addr_r <= i_csr_araddr;
+      read_reg_r <= decode(i_csr_araddr[CSR_ADDR_W-1:WORD_LSB]);
+      read_bounds_r <= decode(i_csr_araddr[CSR_ADDR_W-1:WORD_LSB]) == REG_REGION_BOUNDS;
+      read_state_r <= decode(i_csr_araddr[CSR_ADDR_W-1:WORD_LSB]) == REG_REGION_STATE;
+    end
   end
 
   // read data
@@ -670,7 +690,7 @@ module sk_csr
   logic [STAGE_INDEX_W-1:0] read_stage_index;
   logic read_pending;
 
-  assign read_reg = decode(ar_addr_r[CSR_ADDR_W-1:WORD_LSB]);
+  assign read_reg = read_reg_r;
   assign read_stage_index = ar_addr_r[WORD_LSB+:STAGE_INDEX_W];
 
   // a staging word being written in this cycle is forwarded, so a read sees every earlier write
@@ -715,17 +735,11 @@ module sk_csr
         read_data[MEM_LSB+:MEM_W] = region_mem_r;
       end
       REG_REGION_BOUNDS: begin
-        if (region_selected) read_data = i_region_bounds;
-        else read_resp = RESP_SLVERR;
+        if (!region_selected_r) read_resp = RESP_SLVERR;
       end
       REG_REGION_STATE: begin
-        if (region_selected) begin
-          read_data[$bits(region_state_e)-1:0] = (i_region_state == REGION_RETIRING) ?
-              REGION_DRAINING : i_region_state;
-          read_pending = 1'b1;
-        end else begin
-          read_resp = RESP_SLVERR;
-        end
+        if (region_selected_r) read_pending = 1'b1;
+        else read_resp = RESP_SLVERR;
       end
       REG_SPILL_STAGE: read_data = stage_word;
       REG_SPILL_SELECT: read_data[SPILL_INDEX_W-1:0] = spill_select_r;
@@ -800,9 +814,20 @@ module sk_csr
   // the log head is taken into the read data in the cycle it is popped
   assign o_ue_pop = read_capture && read_reg == REG_UE_LOG;
 
+  // The region words come late through the update unit's table mux, so they
+  // join the read data after the register mux under flop selects.
+  logic [DATA_W-1:0] region_word;
+  logic [$bits(region_state_e)-1:0] region_state_word;
+
+  assign region_state_word = (i_region_state == REGION_RETIRING) ? REGION_DRAINING : i_region_state;
+  assign region_word = (i_region_bounds & {DATA_W{read_bounds_r && region_selected_r}}) |
+      DATA_W'(region_state_word & {$bits(
+      region_state_e
+  ) {read_state_r && region_selected_r}});
+
   always_ff @(posedge i_clk) begin
     if (read_capture) begin
-      rdata_r <= read_data;
+      rdata_r <= read_data | region_word;
       rresp_r <= read_resp;
     end
   end
@@ -906,6 +931,19 @@ module sk_csr
 
   a_irq_matches :
   assert property (o_irq == |(int_status_r & int_enable_r));
+
+  // registered decodes
+  a_region_selected_matches :
+  assert property (region_selected_r == region_in_range(
+      region_index_r, region_pipeline_r, region_mem_r
+  ));
+
+  a_read_reg_matches :
+  assert property (read_reg_r == decode(ar_addr_r[CSR_ADDR_W-1:WORD_LSB]));
+
+  a_region_reads_match :
+  assert property (read_bounds_r == (read_reg_r == REG_REGION_BOUNDS) &&
+      read_state_r == (read_reg_r == REG_REGION_STATE));
 `endif
 
 endmodule

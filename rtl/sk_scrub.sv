@@ -84,6 +84,12 @@ module sk_scrub
   assign round_done = round_active_r && ((pending_r & ~scrub_grant) == '0);
   assign round_start = i_enable && (timer_r == '0) && (!round_active_r || round_done);
 
+  logic [SCRUB_ROW_W-1:0] row_nxt;
+  logic [MEMS-1:0] pending_nxt;
+
+  assign row_nxt = !round_done ? row_r : (row_r == LAST_ROW) ? '0 : row_r + 1'b1;
+  assign pending_nxt = round_start ? EXISTING : (pending_r & ~scrub_grant);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       timer_r <= '0;
@@ -98,12 +104,9 @@ module sk_scrub
       if (round_start) round_active_r <= 1'b1;
       else if (round_done) round_active_r <= 1'b0;
 
-      pending_r <= round_start ? EXISTING : (pending_r & ~scrub_grant);
-
-      if (round_done) begin
-        row_r <= (row_r == LAST_ROW) ? '0 : row_r + 1'b1;
-        if (row_r == LAST_ROW) passes_r <= passes_r + 1'b1;
-      end
+      pending_r <= pending_nxt;
+      row_r <= row_nxt;
+      if (round_done && row_r == LAST_ROW) passes_r <= passes_r + 1'b1;
     end
   end
 
@@ -278,50 +281,97 @@ module sk_scrub
     if (engine_state_r == ENGINE_RETURN) engine_data_r <= return_data;
   end
 
+  logic [ROW_W-1:0] engine_row_nxt;
+
+  assign engine_row_nxt = queue_pop ? queue_row_r[0] : engine_row_r;
+
   // maintenance port of each memory; a waiting request keeps its owner
   for (genvar index = 0; index < MEMS; index++) begin : g_port
     if (EXISTING[index]) begin : g_on
       localparam logic [SCRUB_ROW_W-1:0] ROW_MASK = SCRUB_ROW_W'(mem_depth(index) - 1);
 
-      logic waiting_r;
+      logic request_r;
       logic engine_owner_r;
-      logic engine_here;
-      logic engine_owner;
-      logic request;
-      logic request_write;
-      logic [ROW_W-1:0] request_row;
+      logic request_write_r;
+      logic [ROW_W-1:0] request_row_r;
       logic grant;
-      logic engine_return;
-      logic return_corrected_here;
-      logic return_uncorrectable_here;
+      logic waiting;
+      logic engine_grant_here;
+      logic foreign_write_here;
+      logic dirty_nxt;
+      logic engine_write_nxt;
+      logic engine_here_nxt;
+      logic engine_owner_nxt;
+      logic request_nxt;
+
+      assign grant = request_r && i_scrub_rsp[index].ready;
+      assign waiting = request_r && !grant;
+      assign scrub_grant[index] = grant && !engine_owner_r;
+      assign engine_grants[index] = grant && engine_owner_r;
+      assign engine_grant_here = engine_grants[index];
+
+      // The request is registered next to the memory, because the engine state
+      // reaches every port and is too slow to drive the memories directly. The
+      // engine's next step is worked out here from this port's own grant and
+      // write traffic, which stand for the engine's whenever it has this memory.
+      assign foreign_write_here = i_mem_req[index].valid && i_mem_req[index].write &&
+          i_mem_rsp[index].ready && (i_mem_req[index].row == engine_row_r) &&
+          !(engine_write && engine_grant_here);
+      assign dirty_nxt = (engine_state_r != ENGINE_READ) && (engine_dirty_r || foreign_write_here);
+
+      always_comb begin
+        engine_write_nxt = 1'b0;
+        engine_here_nxt  = 1'b0;
+        unique case (engine_state_r)
+          ENGINE_IDLE: begin
+            engine_here_nxt = queue_pop && (queue_mem_id_r[0] == MEM_ID_W'(index));
+          end
+          ENGINE_READ: begin
+            engine_here_nxt = engine_select_r[index] && !engine_grant_here;
+          end
+          ENGINE_RETURN: begin
+            engine_write_nxt = engine_select_r[index] && (|i_scrub_rsp[index].rcorrected) &&
+                !(|i_scrub_rsp[index].runcorrectable);
+            engine_here_nxt = engine_write_nxt && !dirty_nxt;
+          end
+          ENGINE_WRITE: begin
+            engine_write_nxt = engine_select_r[index] && !engine_dirty_r && !engine_grant_here;
+            engine_here_nxt  = engine_write_nxt && !dirty_nxt;
+          end
+          default: begin
+          end
+        endcase
+      end
 
       // the engine goes first, because a repair holds a port for one grant only
-      assign engine_here = engine_request && engine_select_r[index];
-      assign engine_owner = waiting_r ? engine_owner_r : engine_here;
-      assign request = engine_owner ? engine_here : pending_r[index];
-      assign request_write = engine_owner && engine_write;
-      assign request_row = engine_owner ? engine_row_r : ROW_W'(row_r & ROW_MASK);
-      assign grant = request && i_scrub_rsp[index].ready;
-      assign scrub_grant[index] = grant && !engine_owner;
-      assign engine_grants[index] = grant && engine_owner;
+      assign engine_owner_nxt = waiting ? engine_owner_r : engine_here_nxt;
+      assign request_nxt = engine_owner_nxt ? engine_here_nxt : pending_nxt[index];
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          waiting_r <= 1'b0;
+          request_r <= 1'b0;
           engine_owner_r <= 1'b0;
+          request_write_r <= 1'b0;
+          request_row_r <= '0;
         end else begin
-          waiting_r <= request && !grant;
-          engine_owner_r <= engine_owner;
+          request_r <= request_nxt;
+          engine_owner_r <= engine_owner_nxt;
+          request_write_r <= engine_owner_nxt && engine_write_nxt;
+          request_row_r <= engine_owner_nxt ? engine_row_nxt : ROW_W'(row_nxt & ROW_MASK);
         end
       end
 
       always_comb begin
         o_scrub_req[index] = '0;
-        o_scrub_req[index].valid = request;
-        o_scrub_req[index].write = request_write;
-        o_scrub_req[index].row = request_row;
+        o_scrub_req[index].valid = request_r;
+        o_scrub_req[index].write = request_write_r;
+        o_scrub_req[index].row = request_row_r;
         o_scrub_req[index].data = engine_data_r;
       end
+
+      logic engine_return;
+      logic return_corrected_here;
+      logic return_uncorrectable_here;
 
       // every read return of the memory is a scrub or repair read
       assign engine_return = (engine_state_r == ENGINE_RETURN) && engine_select_r[index];
@@ -338,26 +388,35 @@ module sk_scrub
       end
 
 `ifndef SYNTHESIS
-      logic [ROW_W-1:0] request_row_r;
-      logic request_write_r;
+      logic waiting_r;
+      logic [ROW_W-1:0] request_row_past_r;
+      logic request_write_past_r;
+      logic engine_owner_past_r;
 
       always_ff @(posedge i_clk) begin
-        request_row_r   <= request_row;
-        request_write_r <= request_write;
+        waiting_r <= waiting;
+        request_row_past_r <= request_row_r;
+        request_write_past_r <= request_write_r;
+        engine_owner_past_r <= engine_owner_r;
       end
 
       a_request_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          waiting_r && !engine_owner_r |-> request && !request_write && request_row == request_row_r);
+          waiting_r && !engine_owner_past_r |-> request_r && !request_write_r &&
+          request_row_r == request_row_past_r);
 
       a_engine_read_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          waiting_r && engine_owner_r && !request_write_r |-> request &&
-          request_row == request_row_r);
+          waiting_r && engine_owner_past_r && !request_write_past_r |-> request_r &&
+          request_row_r == request_row_past_r);
+
+      a_engine_request_selected :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          request_r && engine_owner_r |-> engine_select_r[index] && engine_request);
 
       a_row_in_memory :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          request |-> 32'(request_row) < mem_depth(
+          request_r |-> 32'(request_row_r) < mem_depth(
           index
       ));
 `endif
