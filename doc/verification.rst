@@ -1,0 +1,441 @@
+Steinkjer-ACL verification
+==========================
+
+The block is verified against a transaction-level reference model that knows
+only the interface specification. Every result a test sees is compared with a
+linear search over the rule-set version that the model holds for the key's
+profile in the key's acceptance cycle. Unit tests drive the hardest units on
+their own, top-level tests drive the ports of ``sk_acl_top``, SymbiYosys
+proves the reclaim and statistics rules at small sizes, Murphi models check
+the commit and reclaim protocol, and one-line faults check that the tests can
+fail.
+
+Tests are cocotb 2.1 with pyuvm and run on the simulator at fixed seeds with
+assertions on. The same tests run on Verilator to measure line and branch
+coverage. ``make test`` runs every registered test, ``make test-NAME`` runs
+one in ``build/NAME``, and ``SIM=verilator`` selects Verilator.
+
+Testbench
+---------
+
+The top-level testbench wraps ``sk_acl_top`` in ``dv/tb/sk_tb_top.sv``. Its
+environment lives in ``dv/env`` and is built from plain pyuvm components.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Function
+   * - Key agent
+     - Drives keys at a chosen rate, counts the keys accepted in every window
+       of eight cycles and publishes each accepted key with its cycle.
+   * - Result agent
+     - Drives ``i_res_tready`` from a pattern (always ready, random, long
+       stalls) and publishes every result beat with its cycle.
+   * - Image and control agents
+     - AXI4 and AXI4-Lite masters from cocotbext-axi. Every write is recorded
+       with the cycle of its address handshake and of its first B.
+   * - Reference
+     - Feeds the control and image writes into the reference model and asks
+       it for each key's expected result when that result arrives.
+   * - Scoreboard
+     - Pairs results with keys and checks them (below).
+   * - Watchdog
+     - Ends a test that runs past 200,000 cycles or sees no result for 4,096
+       cycles while keys are in flight.
+   * - First access
+     - Drives one control write and read at the pins in the first cycle after
+       reset.
+
+Reset is applied at the start of every test, and ports are checked to hold
+their ready outputs low during reset and their valid outputs low from the
+first reset edge on.
+
+Scoreboard checks
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Order
+     - Results are paired with accepted keys in acceptance order, and each is
+       compared field by field with the model's result for that key.
+   * - Duplication
+     - A result that arrives with no accepted key waiting is an error.
+   * - Loss
+     - A key still waiting for its result at the end of the test is an error.
+   * - Latency
+     - A key whose result found the port ready in every cycle from its
+       acceptance on leaves exactly L = 38 cycles after its handshake. Any
+       other key leaves no earlier than that.
+   * - Version
+     - The model registers a commit at its commit point, the cycle in which
+       its B is first offered, so keys accepted in that cycle or later are
+       expected to see the new version.
+
+Tests that run keys at full load also check that every window of eight cycles
+in that period accepted exactly seven keys.
+
+Reference model and image builder
+---------------------------------
+
+The model (``dv/model/skmodel``) keeps every committed version of every
+profile: the rules of each tree, the profile's active spill entries and its
+default action. It classifies a key by a linear search over that version. The
+winner is the matching rule with the lowest priority, ties going to the lower
+rule ID, and a spill entry wins over a tree rule of equal rank. It models the
+control registers, the commit status codes, region states, the spill entry
+states and the error paths.
+
+The image builder lays out CutSplit trees from the memory image formats of the
+interface specification. Its output is stimulus only. A walker that follows
+the image, as the tree pipelines do, checks the builder in the model's own
+tests. The rule generators make named rule sets of 300 to 2,000 rules in the
+styles of an IPv4 firewall, a router ACL and ipchains, their IPv6 forms and
+mixtures of both, and one name always gives the same rules. Tests take a whole
+set or part of one. ``make test-model-py`` runs the model's own tests with
+pytest.
+
+Unit tests
+----------
+
+Each unit test has its own cycle-stepped bench and its own reference for the
+unit. Names are as registered with make.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Unit
+     - What is checked
+   * - ``ecc_8`` to ``ecc_500``
+     - SECDED encoder and decoder
+     - Encoding against an independent reference, every single-bit flip
+       corrected and every double-bit flip detected, at six data widths.
+   * - ``ram_1rw_*``, ``ram_1r1w_*``
+     - RAM wrappers
+     - Random reads and writes against a dictionary, on flops and on tiled
+       macro models.
+   * - ``ecc_mem_*``
+     - ECC memory
+     - Initialization sweep, error injection, key reads racing maintenance
+       reads and writes, reset.
+   * - ``fifo_*``, ``skid``
+     - Result queue FIFO, skid buffer
+     - Random traffic against a queue, full rate and back-pressure.
+   * - ``front``, ``front_wide``, ``front_single``
+     - Ingress, root, key line, merge, result queue
+     - Admission slot and credit limit, keys at T - 2 to T + 1 around a
+       commit point, merge ties, misses, bad keys and errors.
+   * - ``split_level0``, ``split_level5``
+     - Split level
+     - Thresholds and fields at their edges, pass-through, ECC errors,
+       maintenance racing keys, reset in traffic.
+   * - ``leaf_8x8``, ``leaf_4x64``
+     - Leaf
+     - Field edges, packing at slot granularity and counts, priority order,
+       ECC errors, maintenance racing keys.
+   * - ``tree_4x8``, ``tree_1x4``
+     - Tree pipeline
+     - Walks of random images, rewrites under traffic, a double-bit error on
+       a live path.
+   * - ``spill_default``, ``spill_small``, ``spill_odd``
+     - Spill bank
+     - Random loads, disarms and commits, the commit boundary, two profiles
+       on one entry, reset in traffic.
+   * - ``update_small``, ``update_wide``
+     - Update engine
+     - Rows in every memory, refused and unmapped bursts, bounds checks,
+       every commit code, image handshakes around a commit, reclaim and held
+       writes, the last free region, scrub requests, reset, random updates.
+       The bench emulates the root and key line and checks that no row lands
+       in a region that a key still holds.
+   * - ``ecc_unit_small``, ``ecc_unit_wide``
+     - Scrubber and error logs
+     - The scrub walk idle and under load, repair of corrected rows,
+       uncorrectable-error logging and overflow, a rewrite dropped after an
+       image row, injection control, reset in traffic.
+   * - ``stats_1024``, ``stats_narrow``, ``stats_flops``, ``stats_full``
+     - Statistics
+     - Hits at every forwarding distance, random traffic, snapshots under
+       load, saturation, reset in traffic, initialization of every row.
+   * - ``csr_default``, ``csr_small``, ``csr_wide``
+     - Control slave
+     - Reset values, refusals, commit timing, back-to-back writes, the spill
+       load path, region bounds, interrupts and counters, the ECC and
+       statistics registers, random traffic, reset in traffic.
+   * - ``reclaim_random``
+     - Root, key line, region table, commit engine
+     - The reclaim proof's harness under random traffic (see `Formal
+       proofs`_).
+
+Top-level tests
+---------------
+
+Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
+2,048 rules and 16 spill entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What is checked
+   * - ``top_lookup_ipv4``
+     - One tree loaded through the image port, keys at full admitted load,
+       misses and bad keys.
+   * - ``top_update_traffic``
+     - One tree rewritten and committed again and again under full load.
+   * - ``top_commit_point``
+     - Keys of the committed profile accepted at T - 2, T - 1, T and T + 1.
+   * - ``top_image_commit_race``
+     - Image bursts one cycle before, in and after the commit that names
+       their region, and a write held on a DRAINING region until it drains.
+   * - ``top_retired_region_write``
+     - A write to a region in the cycle after the commit that retired it.
+   * - ``top_last_free_region``
+     - Two regions and one profile: each update waits for the region the
+       previous one retired (2 regions).
+   * - ``top_commit_then_write``, ``top_commit_then_disarm``
+     - Descriptor writes, disarms and default-action writes right behind a
+       commit act on the next version.
+   * - ``top_commit_refusals``
+     - Every commit status code, SLVERR, the refusal count and the interrupt
+       (2 trees).
+   * - ``top_default_action_commit``, ``top_default_action_window``
+     - Staged default actions go live at a commit point of their own profile.
+   * - ``top_bounds_overlap``, ``top_bounds_refusal``
+     - Overlapping bounds in a tree memory and in the shared action memory,
+       and bounds writes to regions that are not FREE or have rows pending
+       (2 trees).
+   * - ``top_multi_tree``
+     - Two trees and spill entries per profile, one tree rewritten while the
+       other stays live (2 trees).
+   * - ``top_rewrite_full_rate``
+     - Mixed IPv4 and IPv6 keys at seven in eight cycles while a tree image is
+       written and committed, with no slot refused (8,192 rules).
+   * - ``top_rewrite_target``
+     - The same with a 4,096-rule tree image and every result at exactly L
+       (4 trees, 32,768 rules).
+   * - ``top_spill_live``, ``top_spill_live_target``
+     - A spill rule goes live within 64 cycles of its first staging write
+       while the image port streams.
+   * - ``top_spill_patch``, ``top_spill_tie``
+     - Spill entries that patch a tree rule under its own ID, and ties.
+   * - ``top_spill_two_profiles``, ``top_spill_ownership``
+     - Two profiles sharing the spill bank with interleaved loads, disarms and
+       commits (64 entries for ownership).
+   * - ``top_corner_cases``
+     - A commit in the cycle of a key of its profile, fully wildcarded rules,
+       keys equal to split thresholds and at ports 0 and 65535.
+   * - ``top_backpressure``
+     - A long result stall at full load, then release, with the latency
+       rule above.
+   * - ``top_reset``
+     - Reset in mid-traffic and mid-update, then an access on every port in
+       the first cycle after reset.
+   * - ``top_random_init``
+     - ``top_lookup_ipv4`` started from a random state of every flop.
+   * - ``top_ecc_hot_row``
+     - A persistent single-bit error on a hot split node, then a double-bit
+       error in a split node that goes live.
+   * - ``top_stats_back_to_back``
+     - Hits on one rule in every admitted cycle with snapshots taken while
+       they run.
+
+The parameter sweep (``sweep_*``) builds the top level at ten points that
+together span 1 to 4 trees, 4- and 8-slot leaves, 1,024 to 8,192 rules, 16 to
+64 spill entries and 1 to 64 profiles. Each point loads two profiles over every
+tree and the spill bank, rewrites one tree under full load and runs keys
+against random back-pressure. Two more points check the statistics counters at
+the edges of the rule ID space. The sweep stops at 8,192 rules, and
+``top_rewrite_target`` and ``stats_full`` run at 32,768.
+
+Cover points
+------------
+
+The top-level tests sample these cover points (``dv/env/coverage.py``). A test
+that is written for a bin fails unless the bin is hit during its run, and each
+test exports its bins, which ``make coverage`` sums.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - ``sk.key.window``
+     - Keys accepted in a window of eight cycles, 0 to 7.
+   * - ``sk.key.family``
+     - IPv4 and IPv6 keys.
+   * - ``sk.result.kind``
+     - Hit, spill hit, miss, uncorrectable error, bad key.
+   * - ``sk.result.latency``
+     - Exactly L, and later after a stall.
+   * - ``sk.result.stall``
+     - Result stalls of 1, 2 to 7, 8 to 39, 40 to 199 and 200 or more cycles.
+   * - ``sk.commit.key_offset``
+     - A key of the committed profile accepted at T - 2, T - 1, T and T + 1.
+   * - ``sk.commit.outcome``
+     - Commits taken and refused.
+   * - ``sk.image.commit_offset``
+     - An image address handshake one cycle before, in and after the commit
+       evaluation that names its region.
+   * - ``sk.image.held_release``
+     - A write held on a DRAINING region, and its release at the drain.
+   * - ``sk.reset.during``
+     - Reset while idle, in traffic and in an update.
+   * - ``sk.reset.first_access``
+     - An access in the first cycle after reset on the key, result, image
+       write, image read, control write and control read ports.
+   * - ``sk.corner``
+     - A fully wildcarded rule, a key equal to a split threshold, ports 0 and
+       65535.
+
+Protocol models
+---------------
+
+The commit, reclaim and write-hold protocol is checked by two Murphi models in
+``model/`` (``make model``, outside CI). One holds the messages and fails on
+any message that a state does not expect. The other steps the root sample, the
+commit and the drain cycle by cycle with a shortened line (root at stage 2,
+last read at stage 4). Each rule decided in the protocol is also relaxed on its
+own in a variant, and each variant must produce its counterexample.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof under ``formal/`` with SymbiYosys. A proof
+that fails, is left undecided or passes its time limit (``FORMAL_TIMEOUT``,
+900 s) fails the target, and so does a cover statement that is not reached.
+Proof properties are written as clocked assertions of one expression, which
+both Yosys and the simulator accept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness and size
+     - Method
+     - Depth
+   * - No region becomes FREE while a key that sampled it is between the root
+       stage and the last memory read (stage 34), and a retired region is
+       FREE within L cycles of the commit point
+     - ``formal/reclaim``: ``sk_root``, ``sk_keyline`` (the full line),
+       ``sk_region_table`` and ``sk_commit``, 2 profiles, 1 tree pipeline,
+       3 regions
+     - k-induction
+     - 2, unbounded
+   * - Statistics forwarding loses no increment, and a snapshot returns the
+       counters of every operation ahead of it
+     - ``formal/stats``: ``sk_stats``, 4 rules, counters of 3 and 5 bits
+     - bounded model check
+     - 30 cycles from reset
+   * - The same
+     - ``formal/stats``: 4 rules, counters of 32 and 40 bits
+     - bounded model check
+     - 24 cycles from reset
+
+Reclaim proof
+~~~~~~~~~~~~~
+
+The harness ``sk_reclaim_fv`` instantiates the units as the top level wires
+them. Keys enter at the root stage in any cycle with any profile. Descriptor
+writes and commits carry any profile, region, tree mask and spill flag, and
+rows may be pending in any region in any cycle. The one constraint is the
+control slave's order: at most one command a cycle, and none in the four
+cycles after a commit request, which is the time the commit engine takes to
+apply it. A ghost copy of the key line carries the region that each key
+sampled at the root stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_held_not_free``
+     - A region held by a key in stages 3 to 34 is not FREE.
+   * - ``a_visible_not_free``
+     - A region named by the root-visible descriptor of any profile is not
+       FREE, which covers the key at the root stage.
+   * - ``a_held_in_range``
+     - A held region is below ``REGIONS``.
+   * - ``a_reclaim_bound``
+     - A region is RETIRING or DRAINING for fewer than L cycles.
+
+Five more assertions make the proof inductive and are proved with it. They
+state that valid keys carry the epoch of their stage and that epochs fall by
+at most one from stage to stage, that the commit engine has one request in
+flight and the epoch runs one ahead of the root until the apply, that a
+draining region records an epoch the root has reached and that the first
+stages already carry, that a key holding a draining region is older than its
+recorded epoch, and that the current and root-visible descriptors of
+different profiles name different live regions and match the commit being
+evaluated. The proof closes at induction depth 2 with the bitwuzla solver.
+The cover task (depth 28) reaches a key holding a draining region (step 14)
+and two regions retired at once (step 18).
+
+The same assertions run in the simulator as ``reclaim_random``, together
+with per-stage and per-region forms written with ``disable iff`` and
+implication. It drives 7,200 cycles of random keys, descriptor writes,
+commits and pending rows into the harness at full and sparse key rates, with
+one reset in traffic. A region model written from the interface specification
+predicts every commit status code and checks that a retired region is not
+FREE before T + 3 and is FREE by T + L, and that no key it tracks finds its
+region FREE. The test fails unless it sees at least 50 commits taken, 20
+reclaims, 10 keys at the last read of a draining region, a reclaim that waited
+for a full drain and every commit status code.
+
+Statistics proof
+~~~~~~~~~~~~~~~~
+
+The harness ``sk_stats_fv`` follows one watched rule through ``sk_stats`` with
+arbitrary hits and snapshots and compares the forwarded counter value and
+every snapshot of that rule with a shadow counter kept in operation order. At
+4 rules the initialization sweep ends in cycle 5, so 30 cycles leave about 20
+cycles of arbitrary traffic, enough for every chain of updates that a read
+cannot yet see followed by a snapshot of the same rule. A cover task (depth
+40) shows that a snapshot after a burst of forwarded hits and a saturated
+snapshot are both reached.
+
+Mutation testing
+----------------
+
+``make mutants`` applies each one-line fault of ``dv/mutants/mutants.csv`` to
+a copy of the repository and runs the tests named in its row, which must fail.
+``dv/mutants/README.rst`` describes the table, the draw and the waivers.
+
+Coverage
+--------
+
+``make coverage`` runs every registered simulator test on Verilator with line
+and branch coverage (``SIM=verilator SIM_COVERAGE=1``), four at a time, in
+``build/coverage/runs``. The first test of each build runs before the others
+so that they take its compiled objects from ccache when it is installed. The
+data of the passing runs is merged with ``verilator_coverage`` and reported
+per unit (one file of ``rtl/``) and overall by ``dv/scripts/coverage_report.py``,
+which also sums the exported cover points. The target fails when line or
+branch coverage of ``rtl/*.sv`` is below 90 %, when a cover point has a bin that
+no test hit, when an exclusion matches nothing, or when a registered test
+fails that is not a known failure. Every uncovered point is listed in
+``build/coverage/uncovered.txt``.
+
+A line counts as covered when a block that contains it ran. Branches are the
+two arms of every ``if`` and of every conditional operator. The macro models
+in ``rtl/macros`` and the testbench are outside the figures.
+``dv/coverage_exclusions.txt`` lists every exclusion with its reason.
+
+No coverage figure has been measured yet. ``make coverage`` runs outside CI
+because every test rebuilds the design on Verilator, and its first complete run
+had not finished when this release was made.
+
+Not covered yet
+---------------
+
+* Line and branch coverage is not measured, so the 90 % target is unchecked.
+* No top-level test fills the leaf memory to capacity with a 4,096-rule shadow
+  tree.
+* Single-bit errors in cut 0 are injected only in the unit tests, because the
+  image builder emits no cut-0 words for the rule sets in use.
+* Counter saturation is reached in the statistics unit tests, not at the top
+  level.

@@ -1,0 +1,47 @@
+# formal proofs: a folder under formal/ with its own formal.mk adds its targets to
+# FORMAL_RUNS, and every .sby of the other folders is run here from its own folder
+
+FORMAL_TIMEOUT ?= 900
+FORMAL_THREADS ?= 2
+FORMAL_RUNS :=
+
+FORMAL_FRAGMENTS := $(wildcard formal/*/formal.mk)
+include $(FORMAL_FRAGMENTS)
+
+FORMAL_SBY := $(sort $(filter-out $(addsuffix %,$(dir $(FORMAL_FRAGMENTS))),$(wildcard formal/*/*.sby)))
+FORMAL_JOBS := $(basename $(notdir $(FORMAL_SBY)))
+FORMAL_RUNS += $(addprefix formal-,$(FORMAL_JOBS))
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
+
+formal: $(FORMAL_RUNS)
+	@test -n "$(strip $(FORMAL_RUNS))" || { echo "formal: no proof under formal/"; exit 1; }
+	@echo "PASSED formal: $(strip $(FORMAL_RUNS))"
+
+# sby answers 0 only when every task passed; a task left undecided, an error or
+# the time limit all fail the target
+define formal_job
+formal-$(1):
+	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 1; }
+	@rm -rf $$(BUILD)/formal/$(1) && mkdir -p $$(BUILD)/formal/$(1)
+	@echo "prove $(1)"
+	@cd $(dir $(2)) && timeout $$(FORMAL_TIMEOUT) sby -f -j $$(FORMAL_THREADS) \
+	  --prefix $$(abspath $$(BUILD)/formal/$(1))/$(1) $(notdir $(2)) \
+	  > $$(abspath $$(BUILD)/formal/$(1))/sby.log 2>&1; \
+	  rc=$$$$?; \
+	  grep -h 'DONE\|summary: *\(successful\|failed\|Elapsed clock\)' \
+	    $$(abspath $$(BUILD)/formal/$(1))/sby.log | sed -e 's/^SBY [0-9:]* //'; \
+	  if [ $$$$rc -ne 0 ]; then echo "FAILED formal $(1) (sby exit $$$$rc)"; exit 1; fi; \
+	  echo "PASSED formal $(1)"
+endef
+
+$(foreach sby,$(FORMAL_SBY),$(eval $(call formal_job,$(basename $(notdir $(sby))),$(sby))))
+
+# the reclaim rules as concurrent assertions, driven by random traffic in the simulator
+$(eval $(call cocotb_test,reclaim_random))
+reclaim_random_TOP := sk_reclaim_fv
+reclaim_random_MODULE := test_reclaim
+reclaim_random_FILES := rtl/sk_pkg.sv rtl/sk_root.sv rtl/sk_keyline.sv rtl/sk_region_table.sv \
+	rtl/sk_commit.sv formal/reclaim/sk_reclaim_fv.sv
+reclaim_random_PARAMS := PROFILES=2 REGIONS=3
+reclaim_random_PYPATH := formal/reclaim

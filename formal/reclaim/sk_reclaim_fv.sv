@@ -1,0 +1,554 @@
+module sk_reclaim_fv
+  import sk_pkg::*;
+#(
+    parameter int PROFILES = 2,
+    parameter int REGIONS  = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_key_valid,
+    input logic i_key_bad,
+    input logic [PROFILE_W-1:0] i_key_profile,
+
+    input logic i_desc_write,
+    input logic [PROFILE_W-1:0] i_desc_profile,
+    input logic [REGION_W-1:0] i_desc_region,
+    input logic i_desc_present,
+
+    input logic i_commit,
+    input logic [PROFILE_W-1:0] i_commit_profile,
+    input logic [MAX_TREES-1:0] i_commit_mask,
+    input logic i_commit_spill,
+
+    input logic [REGIONS-1:0] i_pending,
+
+    output logic [REGIONS-1:0][1:0] o_state,
+    output logic o_commit_done,
+    output logic [3:0] o_commit_code,
+    output logic o_commit_point
+);
+
+  localparam int TREES = 1;
+  localparam int RULES = 1024;
+  localparam int LEAF_SIZE = 4;
+  localparam int FIRST_HELD = STAGE_ROOT + 1;
+  localparam int LAST_HELD = STAGE_LAST_READ;
+  localparam int COMMIT_BUSY = 4;
+  localparam int COUNT_W = 6;
+
+  // key at the root stage
+  line_t line2;
+  line_t line3;
+  line_t line[LATENCY];
+  descriptor_t root_desc[MAX_TREES];
+  drain_t drain;
+  logic [EPOCH_W-1:0] root_epoch;
+
+  always_comb begin
+    line2 = '0;
+    line2.valid = i_key_valid;
+    line2.bad_key = i_key_bad;
+    line2.key.profile = i_key_profile;
+  end
+
+  // control commands as the control slave issues them
+  desc_write_t desc_write;
+  commit_req_t commit_req;
+  commit_evt_t commit_point;
+  commit_evt_t commit_apply;
+  commit_rsp_t commit_rsp;
+  logic [PROFILE_W-1:0] query_profile;
+  desc_state_t query_state[MAX_TREES];
+  action_t default_staged;
+  action_t fail_action;
+
+  always_comb begin
+    desc_write = '0;
+    desc_write.valid = i_desc_write;
+    desc_write.profile = i_desc_profile;
+    desc_write.descriptor.region = i_desc_region;
+    desc_write.descriptor.valid = i_desc_present;
+    commit_req.valid = i_commit;
+    commit_req.profile = i_commit_profile;
+    commit_req.tree_mask = i_commit_mask;
+    commit_req.spill = i_commit_spill;
+  end
+
+  sk_root #(
+      .PROFILES(PROFILES),
+      .TREES   (TREES)
+  ) u_root (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_line          (line2),
+      .o_line          (line3),
+      .o_desc          (root_desc),
+      .i_desc_write    (desc_write),
+      .i_default_write ('0),
+      .i_default_select('0),
+      .o_default_staged(default_staged),
+      .i_fail_write    ('0),
+      .o_fail_action   (fail_action),
+      .i_commit_point  (commit_point),
+      .i_commit_apply  (commit_apply),
+      .i_query_profile (query_profile),
+      .o_query_state   (query_state),
+      .o_root_epoch    (root_epoch)
+  );
+
+  sk_keyline u_keyline (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_line      (line3),
+      .i_root_epoch(root_epoch),
+      .o_line      (line),
+      .o_drain     (drain)
+  );
+
+  // region table and commit engine, wired as in the update unit
+  region_state_e state[TREES][REGIONS];
+  logic [TREES-1:0][REGIONS-1:0] pending;
+  logic commit_evaluate;
+  logic [TREES-1:0] activate;
+  logic [REGION_W-1:0] activate_region[TREES];
+  logic [TREES-1:0] retire;
+  logic [REGION_W-1:0] retire_region[TREES];
+  bounds_t lookup_bounds;
+  logic lookup_valid;
+  logic bounds_done;
+  logic bounds_ok;
+  bounds_t region_bounds;
+  region_state_e region_state;
+  logic [EPOCH_W-1:0] commit_epoch;
+
+  assign pending[0] = i_pending;
+
+  sk_region_table #(
+      .TREES    (TREES),
+      .LEAF_SIZE(LEAF_SIZE),
+      .RULES    (RULES),
+      .REGIONS  (REGIONS)
+  ) u_region_table (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_state          (state),
+      .i_lookup_pipeline('0),
+      .i_lookup_region  ('0),
+      .i_lookup_mem     (MEM_CUT0),
+      .o_lookup_bounds  (lookup_bounds),
+      .o_lookup_valid   (lookup_valid),
+      .i_bounds_write   ('0),
+      .i_pending        (pending),
+      .o_bounds_done    (bounds_done),
+      .o_bounds_ok      (bounds_ok),
+      .i_activate       (activate),
+      .i_activate_region(activate_region),
+      .i_retire         (retire),
+      .i_retire_region  (retire_region),
+      .i_commit_apply   (commit_apply),
+      .i_drain          (drain),
+      .i_region_pipeline('0),
+      .i_region_index   ('0),
+      .i_region_mem     (MEM_CUT0),
+      .o_region_bounds  (region_bounds),
+      .o_region_state   (region_state)
+  );
+
+  sk_commit #(
+      .PROFILES(PROFILES),
+      .TREES   (TREES),
+      .REGIONS (REGIONS)
+  ) u_commit (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_commit_req     (commit_req),
+      .o_query_profile  (query_profile),
+      .i_query_state    (query_state),
+      .i_state          (state),
+      .i_pending        (pending),
+      .o_evaluate       (commit_evaluate),
+      .o_activate       (activate),
+      .o_activate_region(activate_region),
+      .o_retire         (retire),
+      .o_retire_region  (retire_region),
+      .o_commit_rsp     (commit_rsp),
+      .o_commit_point   (commit_point),
+      .o_commit_apply   (commit_apply),
+      .o_epoch          (commit_epoch)
+  );
+
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) o_state[r] = state[0][r];
+  end
+
+  assign o_commit_done  = commit_rsp.valid;
+  assign o_commit_code  = commit_rsp.code;
+  assign o_commit_point = commit_point.valid;
+
+  // regions held by keys from stage 3 to the last memory read
+  logic [LAST_HELD:FIRST_HELD] held;
+  logic [REGION_W-1:0] held_region[FIRST_HELD:LAST_HELD];
+  logic [LAST_HELD:FIRST_HELD+1] held_r;
+  logic [REGION_W-1:0] held_region_r[FIRST_HELD+1:LAST_HELD];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_r <= '0;
+    else held_r <= held[LAST_HELD-1:FIRST_HELD];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int stage = FIRST_HELD + 1; stage <= LAST_HELD; stage++) begin
+      held_region_r[stage] <= held_region[stage-1];
+    end
+  end
+
+  always_comb begin
+    held[FIRST_HELD] = root_desc[0].valid;
+    held_region[FIRST_HELD] = root_desc[0].region;
+    for (int stage = FIRST_HELD + 1; stage <= LAST_HELD; stage++) begin
+      held[stage] = held_r[stage];
+      held_region[stage] = held_region_r[stage];
+    end
+  end
+
+  // the descriptor each profile's keys sample at the root stage
+  logic [PROFILES-1:0] visible;
+  logic [REGION_W-1:0] visible_region[PROFILES];
+
+  always_comb begin
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      visible[profile] = u_root.visible_desc[profile][0].valid;
+      visible_region[profile] = u_root.visible_desc[profile][0].region;
+    end
+  end
+
+  // held or visible regions found FREE, and held regions out of range
+  logic [LAST_HELD:FIRST_HELD] held_free;
+  logic [LAST_HELD:FIRST_HELD] held_range;
+  logic [PROFILES-1:0] visible_free;
+
+  always_comb begin
+    for (int stage = FIRST_HELD; stage <= LAST_HELD; stage++) begin
+      held_free[stage]  = 1'b0;
+      held_range[stage] = !held[stage];
+      for (int r = 0; r < REGIONS; r++) begin
+        if (held[stage] && held_region[stage] == REGION_W'(r)) begin
+          held_range[stage] = 1'b1;
+          held_free[stage]  = state[0][r] == REGION_FREE;
+        end
+      end
+    end
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      visible_free[profile] = 1'b0;
+      for (int r = 0; r < REGIONS; r++) begin
+        if (visible[profile] && visible_region[profile] == REGION_W'(r) &&
+            state[0][r] == REGION_FREE) begin
+          visible_free[profile] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // cycles each region has spent retired and not yet free
+  logic [COUNT_W-1:0] drain_count_r[REGIONS];
+  logic [REGIONS-1:0] retired;
+  logic [REGIONS-1:0] late;
+
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      retired[r] = state[0][r] == REGION_RETIRING || state[0][r] == REGION_DRAINING;
+      late[r] = retired[r] && drain_count_r[r] >= COUNT_W'(LATENCY);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < REGIONS; r++) begin
+      if (!i_rst_n || !retired[r]) drain_count_r[r] <= '0;
+      else if (drain_count_r[r] != '1) drain_count_r[r] <= drain_count_r[r] + 1'b1;
+    end
+  end
+
+  // commands keep the spacing of the control slave
+  logic [COMMIT_BUSY-1:0] commit_recent_r;
+  logic command_early;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) commit_recent_r <= '0;
+    else commit_recent_r <= {commit_recent_r[COMMIT_BUSY-2:0], i_commit};
+  end
+
+  assign command_early = i_commit && i_desc_write ||
+      (i_commit || i_desc_write) && commit_recent_r != '0;
+
+  // epoch each stage would carry, kept for every stage whether it holds a key
+  logic [EPOCH_W-1:0] stage_epoch_r[FIRST_HELD:LAST_HELD];
+
+  always_ff @(posedge i_clk) begin
+    for (int stage = FIRST_HELD; stage <= LAST_HELD; stage++) begin
+      if (!i_rst_n) stage_epoch_r[stage] <= '0;
+      else if (stage == FIRST_HELD) stage_epoch_r[stage] <= root_epoch;
+      else stage_epoch_r[stage] <= stage_epoch_r[stage-1];
+    end
+  end
+
+  // key line: valid keys carry their stage epoch, which falls by at most one a stage
+  logic [LAST_HELD:FIRST_HELD] line_ok;
+
+  always_comb begin
+    for (int stage = FIRST_HELD; stage <= LAST_HELD; stage++) begin
+      line_ok[stage] = (!held[stage] || line[stage].valid) &&
+          (!line[stage].valid || line[stage].epoch == stage_epoch_r[stage]);
+      if (stage == FIRST_HELD) begin
+        line_ok[stage] &= root_epoch - stage_epoch_r[stage] <= EPOCH_W'(1);
+      end else begin
+        line_ok[stage] &= stage_epoch_r[stage-1] - stage_epoch_r[stage] <= EPOCH_W'(1);
+      end
+    end
+  end
+
+  // commit engine: one request in flight, epochs one ahead until the apply
+  logic commit_ok;
+
+  assign commit_ok = (commit_recent_r & (commit_recent_r - 1'b1)) == '0 &&
+      u_commit.request_r.valid == commit_recent_r[0] &&
+      u_commit.evaluate_r.valid == commit_recent_r[1] &&
+      commit_rsp.valid == commit_recent_r[2] &&
+      (!commit_point.valid || commit_recent_r[2] && commit_point.epoch == commit_epoch) &&
+      (!commit_apply.valid || commit_recent_r[3] && commit_apply.epoch == commit_epoch) &&
+      commit_epoch == root_epoch + EPOCH_W'(commit_point.valid || commit_apply.valid);
+
+  // region table: retiring only between the commit point and the apply, draining
+  // regions record an epoch the root has reached and that the first count stages carry
+  logic [REGIONS-1:0] region_ok;
+  logic [EPOCH_W-1:0] table_epoch[REGIONS];
+
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      table_epoch[r] = u_region_table.epoch_r[0][r];
+      unique case (state[0][r])
+        REGION_RETIRING: begin
+          region_ok[r] = drain_count_r[r] == '0 && commit_point.valid ||
+              drain_count_r[r] == COUNT_W'(1) && commit_apply.valid;
+        end
+        REGION_DRAINING: begin
+          region_ok[r] = drain_count_r[r] >= COUNT_W'(2) &&
+              drain_count_r[r] <= COUNT_W'(LAST_HELD) &&
+              root_epoch - table_epoch[r] <= EPOCH_W'(drain_count_r[r] - COUNT_W'(2));
+          for (int stage = FIRST_HELD; stage <= LAST_HELD; stage++) begin
+            if (COUNT_W'(stage) <= drain_count_r[r] && epoch_older(
+                    stage_epoch_r[stage], table_epoch[r]
+                )) begin
+              region_ok[r] = 1'b0;
+            end
+          end
+        end
+        default: region_ok[r] = 1'b1;
+      endcase
+    end
+  end
+
+  // keys that hold a draining region are older than its recorded epoch
+  logic [LAST_HELD:FIRST_HELD] held_ok;
+
+  always_comb begin
+    for (int stage = FIRST_HELD; stage <= LAST_HELD; stage++) begin
+      held_ok[stage] = 1'b1;
+      for (int r = 0; r < REGIONS; r++) begin
+        if (held[stage] && held_region[stage] == REGION_W'(r) &&
+            state[0][r] == REGION_DRAINING &&
+            !epoch_older(
+                stage_epoch_r[stage], table_epoch[r]
+            )) begin
+          held_ok[stage] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // descriptor banks: the current and root-visible ones name live regions of
+  // their own, and a commit in flight matches the banks it was evaluated from
+  logic [PROFILES-1:0] arch_valid;
+  logic [PROFILES-1:0] shadow_valid;
+  logic [REGION_W-1:0] arch_region[PROFILES];
+  logic [REGION_W-1:0] shadow_region[PROFILES];
+  logic [PROFILES-1:0] point_here;
+  logic [PROFILES-1:0] apply_here;
+  region_state_e arch_state[PROFILES];
+  region_state_e shadow_state[PROFILES];
+  region_state_e visible_state[PROFILES];
+  logic [PROFILES-1:0] arch_range;
+  logic [PROFILES-1:0] shadow_range;
+  logic [PROFILES-1:0] visible_range;
+  logic [PROFILES-1:0] profile_ok;
+  logic unique_ok;
+  logic query_ok;
+
+  always_comb begin
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      arch_valid[profile] = u_root.desc_valid_r[profile][0][u_root.arch_select_r[profile][0]];
+      arch_region[profile] = u_root.desc_r[profile][0][u_root.arch_select_r[profile][0]].region;
+      shadow_valid[profile] = u_root.desc_valid_r[profile][0][!u_root.arch_select_r[profile][0]];
+      shadow_region[profile] = u_root.desc_r[profile][0][!u_root.arch_select_r[profile][0]].region;
+      point_here[profile] = commit_point.valid && commit_point.tree_mask[0] &&
+          commit_point.profile == PROFILE_W'(profile);
+      apply_here[profile] = commit_apply.valid && commit_apply.tree_mask[0] &&
+          commit_apply.profile == PROFILE_W'(profile);
+
+      arch_state[profile] = REGION_FREE;
+      shadow_state[profile] = REGION_FREE;
+      visible_state[profile] = REGION_FREE;
+      arch_range[profile] = 1'b0;
+      shadow_range[profile] = 1'b0;
+      visible_range[profile] = 1'b0;
+      for (int r = 0; r < REGIONS; r++) begin
+        if (arch_region[profile] == REGION_W'(r)) begin
+          arch_state[profile] = state[0][r];
+          arch_range[profile] = 1'b1;
+        end
+        if (shadow_region[profile] == REGION_W'(r)) begin
+          shadow_state[profile] = state[0][r];
+          shadow_range[profile] = 1'b1;
+        end
+        if (visible_region[profile] == REGION_W'(r)) begin
+          visible_state[profile] = state[0][r];
+          visible_range[profile] = 1'b1;
+        end
+      end
+
+      profile_ok[profile] =
+          u_root.root_select_r[profile][0] ==
+          (u_root.arch_select_r[profile][0] ^ apply_here[profile]) &&
+          (!arch_valid[profile] || arch_range[profile] &&
+           (arch_state[profile] == REGION_ACTIVE ||
+            arch_state[profile] == REGION_RETIRING && point_here[profile])) &&
+          (!visible[profile] || visible_range[profile] &&
+           (visible_state[profile] == REGION_ACTIVE ||
+            visible_state[profile] == REGION_RETIRING)) &&
+          (!point_here[profile] || !shadow_valid[profile] ||
+           shadow_range[profile] && shadow_state[profile] == REGION_ACTIVE);
+    end
+
+    unique_ok = 1'b1;
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      for (int other = 0; other < PROFILES; other++) begin
+        if (other != profile) begin
+          if (arch_valid[profile] && arch_valid[other] &&
+              arch_region[profile] == arch_region[other]) begin
+            unique_ok = 1'b0;
+          end
+          if (arch_valid[profile] && visible[other] &&
+              arch_region[profile] == visible_region[other]) begin
+            unique_ok = 1'b0;
+          end
+          if (visible[profile] && visible[other] &&
+              visible_region[profile] == visible_region[other]) begin
+            unique_ok = 1'b0;
+          end
+          if (point_here[profile] && shadow_valid[profile] &&
+              (arch_valid[other] && shadow_region[profile] == arch_region[other] ||
+               visible[other] && shadow_region[profile] == visible_region[other])) begin
+            unique_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    query_ok = 1'b1;
+    if (u_commit.evaluate_r.valid) begin
+      if ({1'b0, u_commit.evaluate_r.profile} >= (PROFILE_W + 1)'(PROFILES)) begin
+        query_ok = !u_commit.query_r[0].shadow_valid && !u_commit.query_r[0].active_valid;
+      end
+      for (int profile = 0; profile < PROFILES; profile++) begin
+        if (u_commit.evaluate_r.profile == PROFILE_W'(profile)) begin
+          query_ok = u_commit.query_r[0].shadow_valid == shadow_valid[profile] &&
+              (!shadow_valid[profile] ||
+               u_commit.query_r[0].shadow_region == shadow_region[profile]) &&
+              u_commit.query_r[0].active_valid == arch_valid[profile] &&
+              (!arch_valid[profile] || u_commit.query_r[0].active_region == arch_region[profile]);
+        end
+      end
+    end
+  end
+
+  a_line_order :
+  assert property (@(posedge i_clk) !i_rst_n || &line_ok);
+
+  a_commit_order :
+  assert property (@(posedge i_clk) !i_rst_n || commit_ok);
+
+  a_region_epochs :
+  assert property (@(posedge i_clk) !i_rst_n || &region_ok);
+
+  a_held_older :
+  assert property (@(posedge i_clk) !i_rst_n || &held_ok);
+
+  a_descriptors :
+  assert property (@(posedge i_clk) !i_rst_n || &profile_ok && unique_ok && query_ok);
+
+`ifdef FORMAL
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (i_rst_n) assume (!command_early);
+  end
+`endif
+
+  // no key holds a region that is FREE
+  a_held_not_free :
+  assert property (@(posedge i_clk) !i_rst_n || held_free == '0);
+
+  a_visible_not_free :
+  assert property (@(posedge i_clk) !i_rst_n || visible_free == '0);
+
+  a_held_in_range :
+  assert property (@(posedge i_clk) !i_rst_n || &held_range);
+
+  // a retired region is free within L cycles of the commit point
+  a_reclaim_bound :
+  assert property (@(posedge i_clk) !i_rst_n || late == '0);
+
+  // a key holds a draining region, and two regions drain at once
+  logic held_draining;
+
+  always_comb begin
+    held_draining = 1'b0;
+    for (int stage = FIRST_HELD; stage <= LAST_HELD; stage++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        if (held[stage] && held_region[stage] == REGION_W'(r) &&
+            state[0][r] == REGION_DRAINING) begin
+          held_draining = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_held_draining :
+  cover property (@(posedge i_clk) i_rst_n && held_draining);
+
+  c_two_retired :
+  cover property (@(posedge i_clk) i_rst_n && (retired & (retired - 1'b1)) != '0);
+
+`ifndef FORMAL
+  // the same rules stated per stage and per region for the simulator
+  for (genvar stage = FIRST_HELD; stage <= LAST_HELD; stage++) begin : g_held
+    a_stage_not_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held[stage] |-> state[0][held_region[stage]] != REGION_FREE);
+  end
+
+  for (genvar r = 0; r < REGIONS; r++) begin : g_region
+    a_free_in_time :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state[0][r] == REGION_ACTIVE ##1 state[0][r] == REGION_RETIRING |->
+        ##[1:LATENCY] state[0][r] == REGION_FREE);
+  end
+
+  a_command_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !command_early);
+`endif
+
+endmodule
