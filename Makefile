@@ -68,6 +68,8 @@ include tools/flow.mk
 include $(sort $(wildcard dv/unit/*/test.mk))
 include dv/model/test.mk
 include $(sort $(wildcard dv/tests*.mk))
+include formal/formal.mk
+include dv/coverage.mk
 
 RUN_TESTS ?= $(TESTS)
 KNOWN_FAILURES ?= dv/known_failures.txt
