@@ -243,6 +243,20 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
    * - ``top_stats_back_to_back``
      - Hits on one rule in every admitted cycle with snapshots taken while
        they run.
+   * - ``top_scrub_under_load``
+     - Whole scrub passes at the full admission rate while a tree is
+       rewritten and committed, with no error seen and L unchanged (1,024
+       rules).
+   * - ``top_single_bit_every_memory``
+     - A single-bit error in a live row of every memory kind, corrected on
+       every key that reads it, counted and named in ``CORR_LAST`` (1,024
+       rules).
+   * - ``top_scrub_rewrite_race``
+     - An image row that lands on a row around the scrubber's rewrite of it
+       stays (1,024 rules).
+   * - ``top_stats_saturation_race``
+     - Long frames hit one rule in every admitted cycle while snapshots of it
+       are taken, and the snapshots add up to the model's hits and bytes.
 
 The parameter sweep (``sweep_*``) builds the top level at ten points that
 together span 1 to 4 trees, 4- and 8-slot leaves, 1,024 to 8,192 rules, 16 to
@@ -308,8 +322,9 @@ Formal proofs
 ``make formal`` runs every proof under ``formal/`` with SymbiYosys. A proof
 that fails, is left undecided or passes its time limit (``FORMAL_TIMEOUT``,
 900 s) fails the target, and so does a cover statement that is not reached.
-Proof properties are written as clocked assertions of one expression, which
-both Yosys and the simulator accept.
+With ``-j4`` the target takes about four minutes. Proof properties are written
+as clocked assertions of one expression, which both Yosys and the simulator
+accept.
 
 .. list-table::
    :header-rows: 1
@@ -371,9 +386,9 @@ draining region records an epoch the root has reached and that the first
 stages already carry, that a key holding a draining region is older than its
 recorded epoch, and that the current and root-visible descriptors of
 different profiles name different live regions and match the commit being
-evaluated. The proof closes at induction depth 2 with the bitwuzla solver.
-The cover task (depth 28) reaches a key holding a draining region (step 14)
-and two regions retired at once (step 18).
+evaluated. The proof closes at induction depth 2 with the bitwuzla solver in
+three to four minutes. The cover task (depth 28) reaches a key holding a
+draining region (step 14) and two regions retired at once (step 18).
 
 The same assertions run in the simulator as ``reclaim_random``, together
 with per-stage and per-region forms written with ``disable iff`` and
@@ -425,14 +440,65 @@ two arms of every ``if`` and of every conditional operator. The macro models
 in ``rtl/macros`` and the testbench are outside the figures.
 ``dv/coverage_exclusions.txt`` lists every exclusion with its reason.
 
-No coverage figure has been measured yet. ``make coverage`` runs outside CI
-because every test rebuilds the design on Verilator, and its first complete run
-had not finished when this release was made.
+Verilator places line points in procedural blocks only. Continuous
+assignments carry none, so the SECDED encoder and decoder, which are built
+from them, are measured by their own unit tests (every single and double flip
+at six widths) rather than by these figures. Constant functions are evaluated
+at elaboration and never run in simulation, and the code inside
+```ifndef SYNTHESIS`` guards serves the assertions. Both are excluded.
+
+The figures below were measured with ``make coverage`` over the 86 registered
+simulator tests, all of which passed. The run took 84 minutes with four jobs,
+nearly all of it in the Verilator builds, of which the two largest (four tree
+pipelines at 8,192 and 32,768 rules) took 45 and 48 minutes each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Covered
+     - Total
+     - Percent
+     - Without exclusions
+   * - Lines
+     - 1,936
+     - 1,942
+     - 99.7 %
+     - 94.5 %
+   * - Branches
+     - 689
+     - 690
+     - 99.9 %
+     - 96.3 %
+
+Every unit reaches 100 % except at these points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Why it is not reached
+   * - ``sk_cut``, the uncorrectable-error arm of the decode stage (4 lines)
+     - No test puts a double-bit error into a cut word on a key's path.
+   * - ``sk_csr``, the else branch for a register without a read arm
+     - Every register that can be read has its own arm, so only write-only
+       registers reach the default.
+   * - ``sk_scrub``, the default arm of the engine state (2 lines)
+     - The state register holds one of its five named states from reset on.
+
+Two cover-point bins were hit by no test, so the target fails:
+``sk.reset.during`` (a reset while idle) and ``sk.result.stall`` (a result
+stall of 40 to 199 cycles).
 
 Not covered yet
 ---------------
 
-* Line and branch coverage is not measured, so the 90 % target is unchecked.
+* ``make coverage`` takes 84 minutes, so it runs outside CI.
+* No test reaches the bins ``sk.reset.during`` (idle) and ``sk.result.stall``
+  (40 to 199 cycles), and no test puts a double-bit error into a cut word on
+  a key's path.
+* The statistics proof is bounded (30 and 24 cycles from reset), and its
+  assertions have no simulation run of their own.
 * No top-level test fills the leaf memory to capacity with a 4,096-rule shadow
   tree.
 * Single-bit errors in cut 0 are injected only in the unit tests, because the

@@ -2,7 +2,7 @@
 # FORMAL_RUNS, and every .sby of the other folders is run here from its own folder
 
 FORMAL_TIMEOUT ?= 900
-FORMAL_THREADS ?= 2
+FORMAL_THREADS ?= 1
 FORMAL_RUNS :=
 
 FORMAL_FRAGMENTS := $(wildcard formal/*/formal.mk)

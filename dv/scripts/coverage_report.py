@@ -27,7 +27,7 @@ class Exclusion:
     pattern: str
     lines: str
     reason: str
-    used: int = 0
+    used: set = field(default_factory=set)
 
 
 @dataclass
@@ -162,13 +162,13 @@ def collect(data, scope, exclusions):
 
         if kind == "branch":
             if start in taken:
-                taken[start].used += 1
+                taken[start].used.add((relative, start, fields.get("o", "")))
             else:
                 key = (start, fields.get("o", ""), fields.get("S", ""))
                 unit.branches[key] = unit.branches.get(key, 0) + count
         for line in covered:
             if line in taken:
-                taken[line].used += 1
+                taken[line].used.add((relative, line))
             else:
                 unit.lines[line] = unit.lines.get(line, 0) + count
     return units
@@ -247,7 +247,7 @@ def main():
     print(f"{'overall':<22} {figure(*total['line'])} {figure(*total['branch'])}")
 
     print(f"exclusions: {len(exclusions)} entries took out "
-          f"{sum(exclusion.used for exclusion in exclusions)} points")
+          f"{sum(len(exclusion.used) for exclusion in exclusions)} lines and branches")
     for exclusion in exclusions:
         if not exclusion.used:
             print(f"coverage: exclusion {exclusion.where} ({exclusion.pattern} {exclusion.lines}) "
