@@ -13,3 +13,24 @@ endef
 
 $(eval $(call update_test,small,PROFILES=4 TREES=2 LEAF_SIZE=4 RULES=1024 REGIONS=4))
 $(eval $(call update_test,wide,PROFILES=8 TREES=4 LEAF_SIZE=8 RULES=2048 REGIONS=3))
+
+# directed cases from the protocol models' counterexamples
+define update_race_test
+$(eval $(call cocotb_test,update_races_$(1)))
+update_races_$(1)_TOP := sk_update_tb
+update_races_$(1)_MODULE := test_update_races
+update_races_$(1)_FILES := $(UPDATE_FILES)
+update_races_$(1)_PARAMS := $(2)
+update_races_$(1)_PYPATH := dv/unit/update
+endef
+
+$(eval $(call update_race_test,small,PROFILES=4 TREES=2 LEAF_SIZE=4 RULES=1024 REGIONS=4))
+$(eval $(call update_race_test,wide,PROFILES=8 TREES=4 LEAF_SIZE=8 RULES=2048 REGIONS=3))
+
+# a held write and a commit in the cycle its region frees, on its own because it fails
+$(eval $(call cocotb_test,update_held_release))
+update_held_release_TOP := sk_update_tb
+update_held_release_MODULE := test_update_held_release
+update_held_release_FILES := $(UPDATE_FILES)
+update_held_release_PARAMS := PROFILES=4 TREES=2 LEAF_SIZE=4 RULES=1024 REGIONS=4
+update_held_release_PYPATH := dv/unit/update

@@ -47,6 +47,7 @@ class Plan:
     burst_type: int = 1
     beats: list = field(default_factory=list)
     gap: int = 0
+    offered: int = -1
     handshake: int = -1
     resp: int = -1
     burst: object = None
@@ -69,9 +70,12 @@ class KeyLine:
         self.root_active = {}
         self.root_updates = []
         self.rate = 0.0
+        # cycles in which a key is accepted whatever the rate
+        self.accept_at = set()
 
     def reset(self):
         self.keys.clear()
+        self.accept_at = set()
         self.root_epoch = 0
         self.root_active = {}
         self.root_updates = []
@@ -89,7 +93,7 @@ class KeyLine:
                 else:
                     self.root_active[(profile, tree)] = region
             self.root_updates.remove(update)
-        if self.rate and rng.random() < self.rate:
+        if now in self.accept_at or (self.rate and rng.random() < self.rate):
             self.keys.append(Key(now))
         for key in self.keys:
             if key.accept + ROOT_STAGE == now:
@@ -157,6 +161,9 @@ class Bench:
         self.bounds_next = None
         self.bounds_results = []
         self.commit_results = []
+        self.commit_requests = []
+        self.applies = []
+        self.landings = []
         self.expected_apply = None
         self.commit_allowed = 0
         self.error_due = deque()
@@ -303,6 +310,7 @@ class Bench:
                 plan.gap -= 1
             else:
                 self.aw_current = self.aw_queue.popleft()
+                self.aw_current.offered = self.now
                 self.aw_wait = 0
         plan = self.aw_current
         self.drive("i_img_awvalid", int(plan is not None))
@@ -424,6 +432,7 @@ class Bench:
             descriptors = [dict(d) for d in self.desc[commit[0]]] if commit[0] < self.profiles else \
                 [self.empty_desc() for _ in range(MAX_TREES)]
             model.commit_request(*commit, now, descriptors)
+            self.commit_requests.append(now)
         if int(dut.o_commit_rsp_valid.value):
             code = int(dut.o_commit_rsp_code.value)
             pending_commit = model.commit
@@ -446,6 +455,7 @@ class Bench:
         if self.expected_apply is not None and self.expected_apply[0] == now:
             if apply != self.expected_apply[1]:
                 raise CheckError(f"commit apply {apply:#x}, expected {self.expected_apply[1]:#x}")
+            self.applies.append(now)
             self.expected_apply = None
         elif apply >> 19:
             raise CheckError(f"unexpected commit apply at cycle {now}")
@@ -527,6 +537,7 @@ class Bench:
                     top = data_bits - ROW_DATA_BITS * index
                     data = int(data_bus[top - ROW_DATA_BITS:top], 2)
                     model.landing(index, row, data, now)
+                    self.landings.append((now, index, row))
                     self.stats["rows"] += 1
             else:
                 if bool(mnt_valid & bit) != bool(scrub_valid & bit) or bool(scrub_ready & bit) != \
