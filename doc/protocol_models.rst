@@ -326,6 +326,99 @@ in that same cycle can change them. Only the descriptor write needs the hold,
 since the select bit that picks its bank flips at the end of T + 1. The hold
 is kept for every write, which is one rule and stays correct for any D.
 
+Directed cases
+~~~~~~~~~~~~~~
+
+Every counterexample above is also a directed case in the update engine's unit
+bench (``dv/unit/update/test_update_races.py``), run by ``make
+test-update_races_small`` and ``make test-update_races_wide``. Each case drives
+the collision in the cycle that the counterexample needs and fails if the
+collision did not happen there. Where the design's own latencies decide that
+cycle (the address handshake and the commit response move when they meet), the
+case searches the stimulus offsets, one run from reset each, until it finds the
+collision, and fails if none gives it. The outcome is checked against the
+bench's protocol model in every cycle and against the specification's rule
+named in the table. The unit bench sees the root and the control port only
+through the commit, descriptor query and drain ports of ``sk_update``, so a
+rule that those units keep is checked there only as far as it reaches
+``sk_update``, and in full by the top-level test named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Directed case
+     - Collision driven
+     - Outcome required
+     - Top-level test
+   * - ``pipeline-pending-registered``
+     - ``row_accepted_in_commit_evaluation``
+     - An image address handshake for the named region in the commit's
+       evaluation cycle (T - 1), with the row landing as early as it can,
+       which is after T. Then the first handshake from T on, and a handshake
+       some cycles earlier whose row is held back past the evaluation.
+     - ROWS_PENDING and the row written. Then SLVERR with the commit taken.
+       Then ROWS_PENDING.
+     - ``top_image_commit_race``, ``top_commit_refusals``
+   * - ``messages-no-retiring``, ``pipeline-no-retiring``
+     - ``retired_region_write_held``
+     - A write to the region that the commit retires, taken in T - 1, and
+       writes presented early enough to be taken in T or in T + 1 on a quiet
+       port.
+     - SLVERR in T - 1. Otherwise the address is held through T + 1 and until
+       the region reads FREE, no later than T + 35, and is then written.
+     - ``top_retired_region_write``
+   * - ``messages-drain-at-commit``, ``pipeline-drain-at-commit``
+     - ``retired_region_drains_after_old_keys``
+     - Keys accepted only in T - 2, T - 1, T and T + 1, and runs with a key
+       in T - 1 alone and with no key. The key of T - 1 samples the old epoch
+       and the retired region in T + 1.
+     - The region reads FREE no earlier than T + 3, not before the keys
+       accepted before T have passed their last read, and no later than
+       T + 35. No region is FREE while a key that sampled it is between the
+       root stage and its last read.
+     - ``top_last_free_region``, the reclaim proof
+   * - ``messages-no-hold``, ``pipeline-hold-one``
+     - ``second_commit_at_hold_limit``
+     - After a commit at T, a descriptor write in T + 2, the first cycle the
+       control port may act, and the next commit in T + 3. A write to the
+       region that the first commit installed, presented for the cycle after
+       the second commit point.
+     - The second commit retires the region that the first installed. Each
+       apply comes one cycle after its point, both retired regions are FREE
+       within 35 cycles of their points, and the held writes are then
+       written. The hold itself is kept by the control port.
+     - ``top_commit_then_write``, ``top_commit_then_disarm``
+   * - ``pipeline-default-direct``
+     - ``commit_apply_at_root_stage``
+     - A commit of the spill flag alone, which installs the default action,
+       then tree commits with the drain port's root epoch held at the old
+       value until T + 2 and until T + 7.
+     - The apply comes exactly one cycle after the point and the epoch steps
+       by one. The retired region records the new epoch, stays DRAINING while
+       the root shows the old epoch and reads FREE in the cycle after the
+       root moves. The staged default action is installed by the root.
+     - ``top_default_action_window``, ``top_default_action_commit``
+   * - ``pipeline-last-five``
+     - ``epoch_wrap_with_old_key``
+     - A region retired with epoch 0xFE while keys of epoch 0xFD are in flight
+       and commits, one every five cycles, take the root epoch through 0xFF
+       to 0.
+     - The region stays DRAINING across the wrap while those keys read it and
+       reads FREE no later than T + 35.
+     - None. No top-level test wraps the epoch.
+   * - Decision 3, the cover point of a held write released in the cycle of
+       a commit naming its region
+     - ``held_write_released_as_region_frees`` (``make
+       test-update_held_release``)
+     - A commit naming a DRAINING region, evaluated in the first cycle in
+       which the region reads FREE, while a write to that region is held.
+     - The write is written and the commit refused with ROWS_PENDING. This is
+       a known failure: the held write is taken two cycles after the region
+       reads FREE, so the commit is accepted and the write is refused with
+       SLVERR.
+     - ``top_last_free_region``
+
 Cases
 ~~~~~
 

@@ -152,6 +152,11 @@ unit. Names are as registered with make.
        writes, the last free region, scrub requests, reset, random updates.
        The bench emulates the root and key line and checks that no row lands
        in a region that a key still holds.
+   * - ``update_races_small``, ``update_races_wide``, ``update_held_release``
+     - Update engine
+     - The protocol models' counterexamples as directed cases, each driven
+       at the cycle of its collision (see the protocol models document).
+       ``update_held_release`` is a known failure.
    * - ``ecc_unit_small``, ``ecc_unit_wide``
      - Scrubber and error logs
      - The scrub walk idle and under load, repair of corrected rows,
