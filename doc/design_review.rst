@@ -47,8 +47,11 @@ is listed in the README's known issues.
        cycle. Descriptors, bounds and spill loads use the in-order control
        port. A landing row is asserted to be in a FREE region.
      - ``top_image_commit_race``, ``top_commit_refusals`` (ROWS_PENDING),
-       ``top_last_free_region`` (held write released at drain), the landing
-       assertion in ``sk_update``, the message protocol model.
+       ``top_last_free_region`` (held write released at drain), the
+       ``update_races_small`` and ``update_races_wide`` unit tests (a row in
+       the evaluation cycle), ``update_held_release`` (a held write released
+       in the cycle of a commit naming its region, a known failure), the
+       landing assertion in ``sk_update``, the message protocol model.
    * - 4
      - Bounds of a FREE region are moved over rows that an ACTIVE region
        uses, or two pipelines claim one range of the shared action memory.
@@ -74,8 +77,7 @@ is listed in the README's known issues.
      - Uncorrectable errors have their own 8-entry log. Corrected errors are
        counted, the last address is kept with repeats suppressed, and the row
        is repaired. Uncorrectable reports win arbitration.
-     - ``top_ecc_hot_row`` (written, listed as a known failure until the
-       ECC unit is connected).
+     - ``top_ecc_hot_row``.
    * - 7
      - With 64 credits, long result back-pressure leaves so many results
        queued that later keys leave well after L.
@@ -98,8 +100,7 @@ is listed in the README's known issues.
      - none
      - ASAP7 has 1R1W register-file tiles, and the statistics memory uses
        them.
-     - ``top_stats_back_to_back`` (written, listed as a known failure until
-       the statistics unit is connected) and the forwarding proof.
+     - ``top_stats_back_to_back`` and the forwarding proof.
    * - 10
      - A disarm or a descriptor write executed the cycle after a commit
        point changes the version that the commit is still installing, or
@@ -135,8 +136,8 @@ is listed in the README's known issues.
      - A retired region is treated as DRAINING from the commit point, and
        its drain starts two cycles later.
      - ``top_retired_region_write`` (a write offered one cycle after the
-       commit point is held and then accepted) and the ``update`` unit
-       tests.
+       commit point is held and then accepted), ``update_small``,
+       ``update_wide``, ``update_races_small`` and ``update_races_wide``.
 
 Not adopted: a check of every level's read address against the key's region
 bounds. A malformed image can only misroute its own keys, and it cannot write
