@@ -413,11 +413,12 @@ rule that those units keep is checked there only as far as it reaches
        test-update_held_release``)
      - A commit naming a DRAINING region, evaluated in the first cycle in
        which the region reads FREE, while a write to that region is held.
-     - The write is written and the commit refused with ROWS_PENDING. This is
-       a known failure: the held write is taken two cycles after the region
-       reads FREE, so the commit is accepted and the write is refused with
-       SLVERR.
-     - ``top_last_free_region``
+     - The write is written and the commit refused with ROWS_PENDING. This
+       is a known failure. The update engine takes a held write one cycle
+       after its region first reads FREE, so the commit is accepted and the
+       write, taken after the commit point, is refused with SLVERR.
+     - None for the collision. ``top_last_free_region`` and
+       ``top_image_commit_race`` release held writes without a commit.
 
 Cases
 ~~~~~
