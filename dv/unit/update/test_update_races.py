@@ -1,8 +1,4 @@
-"""Directed cases of the update engine, one for each counterexample of the protocol models.
-
-Each case drives the collision at the cycle that the counterexample needs and fails if the
-collision did not happen there. Outcomes are checked by the bench against the protocol model.
-"""
+"""Directed cases of the update engine for the protocol models' counterexamples."""
 
 from update_bench import expect
 from update_model import (

@@ -3,7 +3,7 @@
 import os
 
 from update_bench import Bench, expect
-from update_model import COMMIT_OK, MEM_CUT0, OKAY
+from update_model import COMMIT_OK, MEM_CUT0, OKAY, CheckError
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 ROWS = 32
@@ -25,6 +25,7 @@ class Race:
     def __init__(self, bench):
         self.bench = bench
         self.tree = bench.trees - 1
+        self.watch = 0
         self.aw_latency = None
         self.commit_latency = None
 
@@ -38,7 +39,7 @@ class Race:
                                              ROWS * region + ROWS - 1)
             expect(ok, f"bounds of region {region} refused")
 
-        # stimulus timing on a quiet port, measured once
+        # address latency on a quiet port
         plan = self.write(bench.regions - 1, 0)
         await bench.settle()
         expect(plan.burst.final_resp() == OKAY, "calibration burst refused")
@@ -109,8 +110,9 @@ async def search(race, run_round, offsets, hit, what):
         result = await run_round(offset)
         if hit(result):
             return result
-        tried.append((offset, result))
-    raise AssertionError(f"{what} never happened: {tried}")
+        # the last item of a round's result is its burst plan, left out of the message
+        tried.append((offset, result[:-1]))
+    raise CheckError(f"{what} never happened, offsets and results: {tried}")
 
 
 async def install_and_arm(race, profile, region):
