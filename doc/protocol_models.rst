@@ -330,18 +330,18 @@ Directed cases
 ~~~~~~~~~~~~~~
 
 Every counterexample above is also a directed case in the update engine's unit
-bench (``dv/unit/update/test_update_races.py``), run by ``make
-test-update_races_small`` and ``make test-update_races_wide``. Each case drives
-the collision in the cycle that the counterexample needs and fails if the
-collision did not happen there. Where the design's own latencies decide that
-cycle (the address handshake and the commit response move when they meet), the
-case searches the stimulus offsets, one run from reset each, until it finds the
-collision, and fails if none gives it. The outcome is checked against the
-bench's protocol model in every cycle and against the specification's rule
-named in the table. The unit bench sees the root and the control port only
-through the commit, descriptor query and drain ports of ``sk_update``, so a
-rule that those units keep is checked there only as far as it reaches
-``sk_update``, and in full by the top-level test named.
+bench (``dv/unit/update/test_update_races.py``), run by
+``make test-update_races_small`` and ``make test-update_races_wide``. Each
+case drives the collision in the cycle that the counterexample needs and fails
+if the collision did not happen there. Where the design's own latencies decide
+that cycle (an address handshake due in a commit point's cycle is taken one
+cycle later, for example), the case searches the stimulus offsets, one run
+from reset each, until it finds the collision, and fails if none gives it. The
+outcome is checked against the bench's protocol model in every cycle and
+against the specification's rule named in the table. The unit bench sees the
+root and the control port only through the commit, descriptor query and drain
+ports of ``sk_update``, so a rule that those units keep is checked there only
+as far as it reaches ``sk_update``, and otherwise by the top-level test named.
 
 .. list-table::
    :header-rows: 1
