@@ -107,3 +107,19 @@ class Control:
 
     async def counter(self, index):
         return await self.read(regs.COUNTER(index))
+
+    async def snapshot(self, rule_id, limit=200):
+        """Snapshot-and-clear of one rule: (packets, bytes, packet flag, byte flag)."""
+        await self.write(regs.STATS_CMD, rule_id)
+        for _ in range(limit):
+            status = await self.read(regs.STATS_STATUS)
+            if not status & 1:
+                break
+        else:
+            raise AssertionError(f"snapshot of rule {rule_id} still busy")
+        assert status & 2, "no snapshot held after the command"
+        packets = await self.read(regs.STATS_PACKETS)
+        low = await self.read(regs.STATS_BYTES_LO)
+        high = await self.read(regs.STATS_BYTES_HI)
+        flags = await self.read(regs.STATS_FLAGS)
+        return packets, low | (high & 0xFF) << 32, bool(flags & 1), bool(flags >> 1 & 1)

@@ -3,11 +3,12 @@ from skmodel import regs, rulegen
 from skmodel.builder import build_tree, partition
 from skmodel.refmodel import LATENCY
 from update_helpers import (
+    BIG_SETS,
     Pool,
     check_commit_ack,
     check_every_latency,
     first_offer,
-    renumber,
+    small_rules,
     write_image,
 )
 
@@ -21,27 +22,10 @@ OTHER_PROFILE = 1
 FIXED_TREES = 3
 REWRITTEN = 3
 BASE_SET = "mix-medium-321"
-# sets that supply the rewritten tree's rules, small in both addresses
-BIG_SETS = tuple(f"mix-2000-{322 + index}" for index in range(40))
 REWRITE_LIMIT = 4096
 OUTSTANDING = 4
 SETTLE = 200
 CYCLE_LIMIT = 400_000
-
-
-def small_rules(count, id_space, ids, offset=0):
-    """``count`` rules whose source and destination prefixes are both small, renumbered."""
-    pairs = []
-    priority = 0
-    for name in BIG_SETS[offset:]:
-        generated = rulegen.generate(
-            name, id_space=id_space, first_priority=priority, catch_all=False
-        )
-        pairs += partition(generated, 4, balance=False)[0]
-        priority = generated[-1][0].priority + 1
-        if len(pairs) >= count:
-            return renumber(pairs[:count], ids)
-    raise ValueError(f"the sets hold fewer than {count} rules small in both addresses")
 
 
 @pyuvm.test()

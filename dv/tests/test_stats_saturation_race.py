@@ -11,7 +11,6 @@ RULE_SET = "acl-small-501"
 LONG_FRAMES = (60_000, 65_535)
 SNAPSHOTS = 12
 GAP = 90
-STATS_LIMIT = 200
 
 
 @pyuvm.test()
@@ -20,7 +19,7 @@ class StatsSaturationRace(SkBaseTest):
     are taken, and the snapshots add up to the model's hits and bytes."""
 
     async def body(self):
-        self.control = control = Control(self.env)
+        control = Control(self.env)
         await self.wait_init()
         bounds = control.region_bounds(0, 0, 2)
         await control.set_bounds(0, 0, bounds)
@@ -50,7 +49,7 @@ class StatsSaturationRace(SkBaseTest):
         start = cycle_now()
         taken = [0, 0]
         for _ in range(SNAPSHOTS):
-            packets, octets, packet_flag, byte_flag = await self.snapshot(hot)
+            packets, octets, packet_flag, byte_flag = await control.snapshot(hot)
             assert not packet_flag and not byte_flag, f"rule {hot} saturated after {packets} hits"
             taken[0] += packets
             taken[1] += octets
@@ -59,7 +58,7 @@ class StatsSaturationRace(SkBaseTest):
         await traffic.stop()
         await self.drain()
 
-        packets, octets, packet_flag, byte_flag = await self.snapshot(hot)
+        packets, octets, packet_flag, byte_flag = await control.snapshot(hot)
         expected = self.reference.model.statistics.snapshot(hot)
         total = (taken[0] + packets, taken[1] + octets, packet_flag, byte_flag)
         assert total == expected, f"rule {hot}: snapshots add to {total}, model {expected}"
@@ -70,19 +69,3 @@ class StatsSaturationRace(SkBaseTest):
         assert not await control.read(regs.INT_STATUS) & regs.INT_STATS_SATURATED
         assert self.dut.irq.value == 0, "interrupt raised with no counter saturated"
         self.logger.info(f"rule {hot}: {total[0]} packets, {total[1]} bytes")
-
-    async def snapshot(self, rule_id):
-        control = self.control
-        await control.write(regs.STATS_CMD, rule_id)
-        for _ in range(STATS_LIMIT):
-            status = await control.read(regs.STATS_STATUS)
-            if not status & 1:
-                break
-        else:
-            raise AssertionError(f"snapshot of rule {rule_id} still busy")
-        assert status & 2, "no snapshot held after the command"
-        packets = await control.read(regs.STATS_PACKETS)
-        low = await control.read(regs.STATS_BYTES_LO)
-        high = await control.read(regs.STATS_BYTES_HI)
-        flags = await control.read(regs.STATS_FLAGS)
-        return packets, low | (high & 0xFF) << 32, bool(flags & 1), bool(flags >> 1 & 1)

@@ -1,7 +1,8 @@
 import random
 from collections import deque
 
-from skmodel import regs
+from skmodel import regs, rulegen
+from skmodel.builder import partition
 from skmodel.fields import Action
 from skmodel.refmodel import LATENCY
 
@@ -21,6 +22,8 @@ DRAIN_LAST = LATENCY
 RELEASE_SLACK = 2
 # a key accepted just before a commit point still reads the retired region this long after it
 HELD_WINDOW = 8
+# sets that supply large trees, taken for their rules small in both addresses
+BIG_SETS = tuple(f"mix-2000-{322 + index}" for index in range(40))
 
 
 class ResultLog:
@@ -127,6 +130,21 @@ def spare_ids(pairs, id_space, count, seed):
 
 def renumber(pairs, ids):
     return [(rule.replace(rule_id=rule_id), action) for (rule, action), rule_id in zip(pairs, ids)]
+
+
+def small_rules(count, id_space, ids, offset=0):
+    """``count`` rules whose source and destination prefixes are both small, renumbered."""
+    pairs = []
+    priority = 0
+    for name in BIG_SETS[offset:]:
+        generated = rulegen.generate(
+            name, id_space=id_space, first_priority=priority, catch_all=False
+        )
+        pairs += partition(generated, 4, balance=False)[0]
+        priority = generated[-1][0].priority + 1
+        if len(pairs) >= count:
+            return renumber(pairs[:count], ids)
+    raise ValueError(f"the sets hold fewer than {count} rules small in both addresses")
 
 
 def marked_action(verdict, mark, queue=0):
