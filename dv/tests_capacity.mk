@@ -1,0 +1,23 @@
+# top-level tests at full rule capacity, reset under scrubbing and statistics,
+# and counter saturation
+
+CAPACITY_FILES := rtl/sk_acl.f rtl/sk_macros.f dv/tb/sk_tb_top.sv
+CAPACITY_PYPATH := dv/model dv/tests
+# one pipeline at 8,192 rules has the memories of one default pipeline (a share
+# of 8,192 rules, 16,384 leaf slots), so a full share and the 4,096-rule shadow
+# tree fill it as they would at 32,768 rules and four trees, in about a quarter
+# of the cycles of the default build
+CAPACITY_FULL := PROFILES=4 TREES=1 LEAF_SIZE=8 RULES=8192 SPILL=16
+
+# name, python module, parameters, seed
+define capacity_test
+$(eval $(call cocotb_test,$(1)))
+$(1)_TOP := sk_tb_top
+$(1)_MODULE := $(2)
+$(1)_FILES := $(CAPACITY_FILES)
+$(1)_PYPATH := $(CAPACITY_PYPATH)
+$(1)_PARAMS := $(3)
+$(1)_SEED := $(4)
+endef
+
+$(eval $(call capacity_test,top_full_capacity,test_full_capacity,$(CAPACITY_FULL),61))
