@@ -8,6 +8,8 @@ CAPACITY_PYPATH := dv/model dv/tests
 # tree fill it as they would at 32,768 rules and four trees, in about a quarter
 # of the cycles of the default build
 CAPACITY_FULL := PROFILES=4 TREES=1 LEAF_SIZE=8 RULES=8192 SPILL=16
+# the smallest rule capacity keeps a scrub pass short
+CAPACITY_SMALL := PROFILES=4 TREES=1 LEAF_SIZE=8 RULES=1024 SPILL=16
 
 # name, python module, parameters, seed
 define capacity_test
@@ -21,3 +23,4 @@ $(1)_SEED := $(4)
 endef
 
 $(eval $(call capacity_test,top_full_capacity,test_full_capacity,$(CAPACITY_FULL),61))
+$(eval $(call capacity_test,top_reset_scrub_stats,test_reset_scrub_stats,$(CAPACITY_SMALL),62))
