@@ -4,7 +4,8 @@ module sk_tb_top #(
     parameter int LEAF_SIZE = 8,
     parameter int RULES = 32768,
     parameter int SPILL = 64,
-    parameter int REGIONS = 2 * PROFILES
+    parameter int REGIONS = 2 * PROFILES,
+    parameter bit STATS_BACKDOOR = 1'b0
 );
 
   localparam int KEY_WIDTH = 384;
@@ -176,5 +177,15 @@ module sk_tb_top #(
       .i_csr_rready (s_csr_rready),
       .o_irq        (irq)
   );
+
+  // a test that preloads statistics rows through the macro models bypasses the
+  // shadow counts of the forwarding checks, so it turns those two checks off.
+  // Verilator ignores the names and turns every assertion off.
+  if (STATS_BACKDOOR) begin : g_stats_backdoor
+    initial begin
+      $assertoff(0, u_dut.u_stats.a_forward_current);
+      $assertoff(0, u_dut.u_stats.a_snapshot_counts);
+    end
+  end
 
 endmodule

@@ -205,6 +205,12 @@ class Statistics:
             octets += frame_length
         self.counters[result.rule_id] = (packets, octets, packet_flag, byte_flag)
 
+    def preload(self, rule_id, packets, octets):
+        """Counters that a test placed in the block's statistics memory by itself."""
+        if not (0 <= packets <= self.PACKET_MAX and 0 <= octets <= self.BYTE_MAX):
+            raise ModelError(f"preload of rule {rule_id} past the counter widths")
+        self.counters[rule_id] = (packets, octets, False, False)
+
     def snapshot(self, rule_id):
         """(packets, bytes, packet saturated, bytes saturated), then clears them."""
         return self.counters.pop(rule_id, (0, 0, False, False))

@@ -195,6 +195,18 @@ def test_statistics_saturate():
     assert counters.snapshot(6) == (Statistics.PACKET_MAX, Statistics.BYTE_MAX, True, True)
 
 
+def test_statistics_preload():
+    from skmodel.refmodel import Statistics
+
+    counters = Statistics()
+    counters.preload(7, Statistics.PACKET_MAX - 1, 1000)
+    for _ in range(3):
+        counters.count(Result(rule_id=7, hit=1), 64)
+    assert counters.snapshot(7) == (Statistics.PACKET_MAX, 1192, True, False)
+    with pytest.raises(ModelError):
+        counters.preload(7, 0, Statistics.BYTE_MAX + 1)
+
+
 def built_profile():
     geometry_ = geometry.Geometry(profiles=4, trees=4, leaf_size=8, rules=4096, spill=64)
     pairs = rulegen.generate("fw-small-2", catch_all=False)
