@@ -65,7 +65,13 @@ class ResetScrubStats(SkBaseTest):
         await wait_cycles(self.dut, BEFORE_RESET)
         assert await control.read(regs.SCRUB_CONTROL) == scrub_word(True, SCRUB_INTERVAL)
         assert await control.counter(regs.COUNT_HITS) > 0, "no hit counted before the reset"
-        hot = self.hottest_rule()
+
+        # the second busiest rule shows its hits, and the busiest keeps them until the reset
+        counters = self.reference.model.statistics.counters
+        ranked = sorted(counters, key=lambda rule_id: (-counters[rule_id][0], rule_id))
+        hot, second = ranked[:2]
+        packets, octets, _, _ = await control.snapshot(second)
+        assert packets and octets, f"rule {second} shows {packets} packets and {octets} bytes"
         cycles = self.env.keys.monitor.cycles
         faults = full_rate_faults(cycles, cycles[-1] - BEFORE_RESET // 2, cycles[-1])
         assert not faults, f"{len(faults)} windows without seven keys before the reset"
@@ -116,8 +122,8 @@ class ResetScrubStats(SkBaseTest):
         for counter in (regs.COUNT_CORRECTED, regs.COUNT_UNCORRECTABLE, regs.COUNT_LOST_REPORTS):
             assert await control.counter(counter) == 0, f"counter {counter} with no error"
         after = [entry for entry in self.log.between(first) if entry[2]["hit"]]
-        print(f"keys_before_reset={len(self.log.between(0, first))} "
-              f"hits_after_reset={len(after)}", flush=True)
+        before = len(self.log.between(0, first))
+        print(f"keys_before_reset={before} hits_after_reset={len(after)}", flush=True)
         assert after, "no key hit a rule after the reset"
         coverage.require_bins("sk.reset.during", ["traffic"], self.coverage_start)
         coverage.require_bins(
