@@ -180,7 +180,7 @@ module sk_tb_top #(
 
   // a test that preloads statistics rows through the macro models bypasses the
   // shadow counts of the forwarding checks, so it turns those two checks off.
-  // Verilator ignores the names and turns every assertion off.
+  // On Verilator, which ignores the names, every assertion goes off.
   if (STATS_BACKDOOR) begin : g_stats_backdoor
     initial begin
       $assertoff(0, u_dut.u_stats.a_forward_current);
