@@ -65,8 +65,9 @@ is listed in the README's known issues.
      - Leaves are packed at slot granularity (first slot and count), and
        every column has its own row address, so a leaf reads row r or r + 1.
      - ``leaf_8x8`` and ``leaf_4x64`` (leaves that cross a row);
-       ``sweep_t2_l8_r1k_s64_p64`` (1,024 rules, 64 profiles, an update).
-       A full-capacity test with a 4,096-rule shadow is not yet written.
+       ``sweep_t2_l8_r1k_s64_p64`` (1,024 rules, 64 profiles, an update);
+       ``top_full_capacity`` (8,192 live rules with leaves of every fill and
+       a 4,096-rule shadow tree in one pipeline's 16,384 slots).
    * - 6
      - A persistent single-bit error in a hot row fills the error log, and a
        later double-bit error loses its address.

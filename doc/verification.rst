@@ -257,6 +257,37 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
    * - ``top_stats_saturation_race``
      - Long frames hit one rule in every admitted cycle while snapshots of it
        are taken, and the snapshots add up to the model's hits and bytes.
+   * - ``top_full_capacity``
+     - A live tree that holds every rule ID, with leaves of every fill from 1
+       to 8 slots, then a 4,096-rule tree written into the leaf rows left free
+       and committed at the full admission rate. The test checks that the two
+       trees together fit the pipeline's leaf slots (one pipeline, 8,192
+       rules, so the memories equal those of one pipeline of the default
+       build).
+   * - ``top_reset_scrub_stats``
+     - Reset at the full admission rate with the scrubber running and hits
+       counting, an access on every port in the first cycle after reset, then
+       the registers at their reset values, the event counters and the
+       statistics counting from zero, and a first scrub pass that takes the
+       full number of rounds (1,024 rules).
+   * - ``top_stats_saturation``
+     - Both counters of three rules preloaded close to their maximum, then
+       hits at the full admission rate past it. Snapshots return the
+       saturated values and flags, raise the interrupt and clear the counters
+       (1,024 rules).
+
+A packet counter cannot reach 2^32 hits in simulation, so
+``top_stats_saturation`` writes rows of the statistics RAM directly through the
+tile models of its RAM wrapper and gives the model the same values. The
+interface specification does not give the bit positions of the counters in a
+row, so the test finds them first. It sends a few hits to one rule, reads that
+rule's row and requires exactly one placement of the model's packet and byte
+counts that accounts for every bit of the row. A preloaded row bypasses the
+shadow counts behind two assertions of the statistics unit,
+``a_forward_current`` and ``a_snapshot_counts``, so the harness turns those two
+off when its parameter ``STATS_BACKDOOR`` is set, which only this test does.
+Verilator ignores the names given to ``$assertoff`` and turns every assertion
+off, so on Verilator this test runs without assertions.
 
 The parameter sweep (``sweep_*``) builds the top level at ten points that
 together span 1 to 4 trees, 4- and 8-slot leaves, 1,024 to 8,192 rules, 16 to
@@ -499,9 +530,8 @@ Not covered yet
   a key's path.
 * The statistics proof is bounded (30 and 24 cycles from reset), and its
   assertions have no simulation run of their own.
-* No top-level test fills the leaf memory to capacity with a 4,096-rule shadow
-  tree.
 * Single-bit errors in cut 0 are injected only in the unit tests, because the
   image builder emits no cut-0 words for the rule sets in use.
-* Counter saturation is reached in the statistics unit tests, not at the top
-  level.
+* Counter saturation at the top level is reached only from preloaded rows, with
+  the two statistics assertions above turned off (every assertion on
+  Verilator).
