@@ -30,7 +30,7 @@ class ResetUnderTraffic(SkBaseTest):
         self.env.results.ready.pattern = random_ready(0.5, self.seed)
         await wait_cycles(self.dut, 400)
         coverage.sample_reset_during("traffic")
-        await self.reset_with_access()
+        await reset_with_access(self)
         await self.install()
         await wait_cycles(self.dut, 300)
 
@@ -42,7 +42,7 @@ class ResetUnderTraffic(SkBaseTest):
             await RisingEdge(self.dut.clk)
         await wait_cycles(self.dut, 3)
         coverage.sample_reset_during("update")
-        await self.reset_with_access()
+        await reset_with_access(self)
         await update
         await self.install()
         await wait_cycles(self.dut, 300)
@@ -69,6 +69,3 @@ class ResetUnderTraffic(SkBaseTest):
             address = address & ~(0x7F << 27) | region << 27
             if await self.env.image.write(address, data) is None:
                 return
-
-    async def reset_with_access(self):
-        await reset_with_access(self)
