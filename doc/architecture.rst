@@ -109,6 +109,15 @@ path, a decoder on the read path, and an arbiter that grants the maintenance
 port in any cycle in which the key pipeline does not read. Maintenance reads
 return two cycles after their grant.
 
+A maintenance request is registered in the memory's own stage in the first
+cycle it is shown, together with its encoded row and its decoded tile row
+enables, and is granted only from that stage. The macro pins therefore see
+flops and the key-read select, never the arbitration of the update engine.
+A request is never granted in the cycle it first appears, and the stage is
+empty in the cycle after a grant, so a memory grants at most every other
+cycle. Free slots at full load are eight cycles apart, so this costs no slot
+there.
+
 The maintenance port of each memory is driven by ``sk_update``. It keeps a
 short queue of assembled image rows per memory and serves them ahead of scrub
 reads and rewrites. A request is held until granted. At full admitted load

@@ -36,6 +36,15 @@ module sk_ecc_mem #(
   localparam int CODE_W = WORDS * CW;
   localparam int RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam logic [RAM_ADDR_W-1:0] LAST_ROW = RAM_ADDR_W'(DEPTH - 1);
+  localparam int TILE_ROWS = sk_pkg::ram_tile_rows(DEPTH, CODE_W);
+  localparam int TILE_LOG = $clog2(sk_pkg::ram_tile_depth(DEPTH, CODE_W));
+
+  function automatic logic [TILE_ROWS-1:0] tile_row_enable(logic [RAM_ADDR_W-1:0] row);
+    logic [TILE_ROWS-1:0] enable;
+    enable = '0;
+    enable[32'(row)>>TILE_LOG] = 1'b1;
+    return enable;
+  endfunction
 
   // initialization sweep
   logic init_done_r;
@@ -64,19 +73,16 @@ module sk_ecc_mem #(
 
   assign o_init_done = init_done_r;
 
-  // port arbitration
-  logic mnt_grant;
-  logic mnt_write_grant;
-  logic mnt_read_grant;
-
-  assign o_mnt_ready = init_done_r && !i_key_re;
-  assign mnt_grant = i_mnt_valid && o_mnt_ready;
-  assign mnt_write_grant = mnt_grant && i_mnt_write;
-  assign mnt_read_grant = mnt_grant && !i_mnt_write;
-
-  // encode and inject
+  // maintenance stage
+  // A request is registered in the first cycle it is shown and granted only
+  // from the register, so no logic of the requester reaches the macro pins.
+  // The requester holds a waiting request, so the stage always matches it.
+  logic stage_valid_r;
+  logic stage_write_r;
+  logic [RAM_ADDR_W-1:0] stage_row_r;
+  logic [CODE_W-1:0] stage_code_r;
+  logic [TILE_ROWS-1:0] stage_rows_r;
   logic [CODE_W-1:0] mnt_code;
-  logic [CODE_W-1:0] inj_flip;
 
   for (genvar word = 0; word < WORDS; word++) begin : g_enc
     sk_secded_enc #(
@@ -86,6 +92,36 @@ module sk_ecc_mem #(
         .o_code(mnt_code[word*CW+:CW])
     );
   end
+
+  // port arbitration
+  logic mnt_grant;
+  logic mnt_write_grant;
+  logic mnt_read_grant;
+
+  assign mnt_grant = stage_valid_r && init_done_r && !i_key_re;
+  assign mnt_write_grant = mnt_grant && stage_write_r;
+  assign mnt_read_grant = mnt_grant && !stage_write_r;
+  assign o_mnt_ready = mnt_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+      stage_write_r <= 1'b0;
+      stage_rows_r  <= '0;
+    end else begin
+      stage_valid_r <= i_mnt_valid && !mnt_grant;
+      stage_write_r <= i_mnt_write;
+      stage_rows_r  <= tile_row_enable(RAM_ADDR_W'(i_mnt_row));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_row_r  <= RAM_ADDR_W'(i_mnt_row);
+    stage_code_r <= mnt_code;
+  end
+
+  // injection
+  logic [CODE_W-1:0] inj_flip;
 
   assign o_inj_taken = i_inj_valid && mnt_write_grant;
 
@@ -99,28 +135,37 @@ module sk_ecc_mem #(
   logic ram_en;
   logic ram_we;
   logic [RAM_ADDR_W-1:0] ram_addr;
+  logic [TILE_ROWS-1:0] ram_rows;
   logic [CODE_W-1:0] ram_wdata;
   logic [CODE_W-1:0] ram_rdata;
 
   always_comb begin
     ram_en = !init_done_r || i_key_re || mnt_grant;
     ram_we = !init_done_r || mnt_write_grant;
-    if (!init_done_r) ram_addr = init_row_r;
-    else if (i_key_re) ram_addr = RAM_ADDR_W'(i_key_row);
-    else ram_addr = RAM_ADDR_W'(i_mnt_row);
-    ram_wdata = init_done_r ? (mnt_code ^ inj_flip) : '0;
+    if (!init_done_r) begin
+      ram_addr = init_row_r;
+      ram_rows = tile_row_enable(init_row_r);
+    end else if (i_key_re) begin
+      ram_addr = RAM_ADDR_W'(i_key_row);
+      ram_rows = tile_row_enable(RAM_ADDR_W'(i_key_row));
+    end else begin
+      ram_addr = stage_row_r;
+      ram_rows = stage_rows_r & {TILE_ROWS{stage_valid_r}};
+    end
+    ram_wdata = init_done_r ? (stage_code_r ^ inj_flip) : '0;
   end
 
   sk_ram_1rw #(
       .DEPTH(DEPTH),
       .WIDTH(CODE_W)
   ) u_ram (
-      .i_clk  (i_clk),
-      .i_en   (ram_en),
-      .i_we   (ram_we),
-      .i_addr (ram_addr),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
+      .i_clk       (i_clk),
+      .i_en        (ram_en),
+      .i_row_enable(ram_rows),
+      .i_we        (ram_we),
+      .i_addr      (ram_addr),
+      .i_wdata     (ram_wdata),
+      .o_rdata     (ram_rdata)
   );
 
   // decode, shared by key and maintenance reads
@@ -188,7 +233,8 @@ module sk_ecc_mem #(
   logic [ROW_W+ROW_DATA_W:0] mnt_request;
 
   assign mnt_waiting = i_mnt_valid && !o_mnt_ready;
-  assign mnt_request = {i_mnt_write, i_mnt_row, i_mnt_wdata};
+  // the data of a read request is not used, so only a write's data must hold
+  assign mnt_request = {i_mnt_write, i_mnt_row, i_mnt_write ? i_mnt_wdata : ROW_DATA_W'(0)};
 
   default clocking @(posedge i_clk);
   endclocking
@@ -207,6 +253,14 @@ module sk_ecc_mem #(
 
   a_mnt_row_range :
   assert property (disable iff (!i_rst_n) i_mnt_valid |-> 32'(i_mnt_row) < DEPTH);
+
+  a_stage_matches_request :
+  assert property (disable iff (!i_rst_n) stage_valid_r |-> i_mnt_valid &&
+      stage_write_r == i_mnt_write && stage_row_r == RAM_ADDR_W'(i_mnt_row) &&
+      (!stage_write_r || stage_code_r == mnt_code));
+
+  a_grant_from_stage :
+  assert property (disable iff (!i_rst_n) o_mnt_ready |-> $past(i_mnt_valid));
 
   a_read_return :
   assert property (disable iff (!i_rst_n) mnt_read_grant |-> ##2 o_mnt_rvalid);

@@ -275,6 +275,54 @@ package sk_pkg;
     return 2 * rules / ACTION_WORDS;
   endfunction
 
+  // one-port ram tiling: up to RAM_FLOP_MAX_BITS in flops, else the fakeram7
+  // shape with the fewest tiles and, among those, the fewest macro bits
+  localparam int RAM_FLOP_MAX_BITS = 4096;
+  localparam int RAM_SHAPES = 6;
+  localparam int RAM_SHAPE_DEPTH[RAM_SHAPES] = '{2048, 256, 64, 256, 256, 128};
+  localparam int RAM_SHAPE_WIDTH[RAM_SHAPES] = '{39, 256, 256, 32, 34, 64};
+
+  function automatic int ram_shape(int depth, int width);
+    longint best_tiles;
+    longint best_bits;
+    int best;
+    best = 0;
+    best_tiles = 0;
+    best_bits = 0;
+    for (int shape = 0; shape < RAM_SHAPES; shape++) begin
+      int rows;
+      int cols;
+      longint tiles;
+      longint bits;
+      rows  = (depth + RAM_SHAPE_DEPTH[shape] - 1) / RAM_SHAPE_DEPTH[shape];
+      cols  = (width + RAM_SHAPE_WIDTH[shape] - 1) / RAM_SHAPE_WIDTH[shape];
+      tiles = longint'(rows) * longint'(cols);
+      bits  = tiles * longint'(RAM_SHAPE_DEPTH[shape] * RAM_SHAPE_WIDTH[shape]);
+      if (shape == 0 || tiles < best_tiles || (tiles == best_tiles && bits < best_bits)) begin
+        best = shape;
+        best_tiles = tiles;
+        best_bits = bits;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic logic ram_in_flops(int depth, int width);
+    return depth * width <= RAM_FLOP_MAX_BITS;
+  endfunction
+
+  // rows of one tile, and tile rows, each with its own enable
+  function automatic int ram_tile_depth(int depth, int width);
+    if (ram_in_flops(depth, width)) return depth;
+    return RAM_SHAPE_DEPTH[ram_shape(depth, width)];
+  endfunction
+
+  function automatic int ram_tile_rows(int depth, int width);
+    int tile_depth;
+    tile_depth = ram_tile_depth(depth, width);
+    return (depth + tile_depth - 1) / tile_depth;
+  endfunction
+
   // key delay line entry; the root fields are valid from STAGE_ROOT + 1 on
   typedef struct packed {
     logic                 valid;

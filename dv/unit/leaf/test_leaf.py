@@ -203,7 +203,7 @@ async def packing_and_counts(dut):
     for slot in range(bench.slots):
         rule = ref.rule_near(rng, key, rule_id=slot & 0x7FFF)
         bench.write_slot(slot, rule, rng.getrandbits(16), valid=int(rng.random() < 0.9))
-    await bench.flush(bench.slots + 100)
+    await bench.flush(2 * bench.slots + 100)
 
     # each first slot, each count up to 15, and the slots at the end of the space
     starts = list(range(2 * bench.leaf_size)) + [bench.slots - k for k in range(1, bench.leaf_size + 1)]
@@ -251,7 +251,7 @@ async def ecc_errors(dut):
     key = ref.random_key(rng)
     for slot in range(bench.slots):
         bench.write_slot(slot, ref.wildcard_rule(rng.getrandbits(16), slot & 0x7FFF), slot)
-    await bench.flush(bench.slots + 100)
+    await bench.flush(2 * bench.slots + 100)
 
     cases = [[0], [499], [code_w - 1], [0, 1], [452, 483], [code_w - 2, code_w - 1]]
     cases += [[rng.randrange(code_w), rng.randrange(code_w)] for _ in range(4)]
@@ -287,7 +287,7 @@ async def pass_through_and_errors(dut):
     key = ref.random_key(rng)
     for slot in range(bench.slots):
         bench.write_slot(slot, ref.wildcard_rule(rng.getrandbits(16), slot & 0x7FFF), slot)
-    await bench.flush(bench.slots + 100)
+    await bench.flush(2 * bench.slots + 100)
     for _ in range(600):
         leaf = bench.leaf(rng.randrange(bench.slots), rng.randrange(16))
         choice = rng.randrange(5)

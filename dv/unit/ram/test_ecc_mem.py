@@ -36,6 +36,7 @@ class EccMemBench:
         self.key_reads = 0
         self.mnt_reads = 0
         self.blocked = 0
+        self.staged = False
         self.idle_inputs()
         dut.i_rst_n.value = 0
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -63,6 +64,7 @@ class EccMemBench:
         self.rows = {}
         self.key_expect = None
         self.returns = {}
+        self.staged = False
 
     def expect_row(self, row):
         data, flips = self.rows.get(row, ([0] * self.words, set()))
@@ -125,9 +127,13 @@ class EccMemBench:
             dut.i_inj_two.value = int(inj[2])
 
         await ReadOnly()
+        # a request is granted from the stage, never in the first cycle it is shown
         ready = int(dut.o_mnt_ready.value)
-        assert ready == int(init_done and key_row is None), f"cycle {self.cycle}: ready"
+        assert ready == int(init_done and key_row is None and self.staged), (
+            f"cycle {self.cycle}: ready"
+        )
         grant = head is not None and ready
+        self.staged = head is not None and not grant
         taken = grant and head.write and inj is not None
         assert int(dut.o_inj_taken.value) == int(taken), f"cycle {self.cycle}: inj_taken"
 
@@ -192,7 +198,8 @@ async def init_sweep_and_reset(dut):
 
     for row in range(bench.depth):
         bench.read(row)
-    await bench.drain(bench.depth + 10)
+    # one grant in two cycles from the stage
+    await bench.drain(2 * bench.depth + 10)
     for row in range(bench.depth):
         await bench.step(key_row=row)
     await bench.step()

@@ -6,6 +6,22 @@ from cocotb.triggers import FallingEdge
 
 CYCLES = 4000
 
+# fakeram7 shapes, in the order the wrapper tries them
+SHAPES = ((2048, 39), (256, 256), (64, 256), (256, 32), (256, 34), (128, 64))
+
+
+def tile_depth(depth, width):
+    """Rows of one tile under the wrapper's tiling rule, or depth in flops."""
+    if depth * width <= 4096:
+        return depth
+    best = None
+    for rows, cols in SHAPES:
+        tiles = -(-depth // rows) * -(-width // cols)
+        key = (tiles, tiles * rows * cols)
+        if best is None or key < best[0]:
+            best = (key, rows)
+    return best[1]
+
 
 def tile_edges(depth):
     edges = {0, depth - 1}
@@ -20,7 +36,9 @@ async def ram_1rw_against_dict(dut):
     depth = int(dut.DEPTH.value)
     width = int(dut.WIDTH.value)
     rng = random.Random(depth * 1000 + width)
+    rows_per_tile = tile_depth(depth, width)
     dut.i_en.value = 0
+    dut.i_row_enable.value = 0
     dut.i_we.value = 0
     dut.i_addr.value = 0
     dut.i_wdata.value = 0
@@ -47,6 +65,7 @@ async def ram_1rw_against_dict(dut):
                 op, row = "read", rng.choice(list(model))
 
         dut.i_en.value = int(op != "idle")
+        dut.i_row_enable.value = (1 << (row // rows_per_tile)) if op != "idle" else 0
         dut.i_we.value = int(op == "write")
         dut.i_addr.value = row
         if op == "write":

@@ -205,7 +205,7 @@ async def pass_through(dut):
     rng = bench.rng
     for row in range(bench.depth):
         bench.write_node(row, bench.random_node())
-    await bench.flush(bench.depth + 50)
+    await bench.flush(2 * bench.depth + 50)
 
     # other levels, keys that are not valid, bad keys and earlier errors pass untouched
     for cycle in range(800):
@@ -273,7 +273,7 @@ async def maintenance_races_keys(dut):
     hot = rng.sample(range(bench.depth), min(8, bench.depth))
     for row in range(bench.depth):
         bench.write_node(row, bench.random_node(rng.randrange(5)))
-    await bench.flush(bench.depth + 50)
+    await bench.flush(2 * bench.depth + 50)
 
     fields = {}
     for cycle in range(4000):

@@ -3,7 +3,8 @@ vectors of a unit testbench, with a model of each memory's rows.
 
 A request is held until its grant (valid and ready in one cycle), a read
 returns two cycles after its grant, and a key read that finds a flipped row
-is reported two cycles after its address cycle.
+is reported two cycles after its address cycle. A request is granted only
+from the memory's stage, so never in the first cycle it is shown.
 """
 
 from collections import deque
@@ -46,6 +47,7 @@ class Memory:
         self.rows = {}
         self.queue = deque()
         self.inject = None
+        self.shown = None
 
     def row(self, row):
         return self.rows.get(row, (0, frozenset()))
@@ -179,11 +181,13 @@ class MemoryBank:
             is_ready = (ready >> index) & 1
             # memories of different depths end their sweeps apart
             present = memory.depth > 0
+            staged = head is not None and memory.shown == self.cycle - 1
             if init_done or not present:
-                assert is_ready == int(present and index not in key_reads), (
+                assert is_ready == int(present and index not in key_reads and staged), (
                     f"cycle {self.cycle} memory {index}: ready {is_ready}"
                 )
             grant = head is not None and is_ready
+            memory.shown = self.cycle if head is not None and not grant else None
             is_taken = (taken >> index) & 1
             assert is_taken == int(grant and head[0] == "write" and memory.inject is not None), (
                 f"cycle {self.cycle} memory {index}: injection taken {is_taken}"

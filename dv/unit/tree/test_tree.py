@@ -322,7 +322,7 @@ async def walks_on_random_image(dut):
     await bench.reset()
     keys = key_pool(bench.rng)
     bench.load_image(keys)
-    await bench.flush(max(bench.depths) + 100)
+    await bench.flush(2 * max(bench.depths) + 100)
     await bench.traffic(keys, 4000)
     await bench.flush()
     dut._log.info(f"level reads {bench.level_reads}, hits {bench.hits}")
@@ -338,7 +338,7 @@ async def rewrites_during_traffic(dut):
     rng = bench.rng
     keys = key_pool(rng)
     bench.load_image(keys)
-    await bench.flush(max(bench.depths) + 100)
+    await bench.flush(2 * max(bench.depths) + 100)
 
     def rewrite():
         for local, memory in enumerate(bench.bank.memories):
