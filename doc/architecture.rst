@@ -39,7 +39,9 @@ Units
      - Image port, row assembly, region table, bounds checks, commits, epoch
        reclaim and the maintenance arbiters.
    * - ``sk_csr``
-     - AXI4-Lite slave and registers.
+     - AXI4-Lite slave and registers, with the write channel and decode in
+       ``sk_csr_write``, the read channel and register mux in
+       ``sk_csr_read`` and the event counters in ``sk_csr_counters``.
    * - ``sk_ecc_mem``
      - One ECC-protected memory: RAM wrapper, SECDED encoder and decoder,
        key port, maintenance port, error injection, initialization sweep.

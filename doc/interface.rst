@@ -768,6 +768,11 @@ of ``SPILL_STATE`` while ``SPILL_SELECT`` is not below ``SPILL``, or of
 refused write changes nothing. A read returns the effect of every write whose B
 was already offered.
 
+A read takes its data and response from the registers in the cycle after its
+address handshake, and RVALID is first asserted two cycles after that, so the
+read latency is three cycles. At most two reads are open at a time, and
+ARREADY is low while two are waiting for their R handshake.
+
 .. list-table::
    :header-rows: 1
 
@@ -1055,9 +1060,9 @@ reports its errors like a scrub read (``UE_LOG`` [30] set). At most four
 rewrites wait at a time. A corrected error that finds the queue full, or its
 row already queued, queues nothing and leaves the row to the scrubber.
 
-A read of ``UE_LOG`` removes the entry it returns in the cycle before its
-RVALID is first asserted. The removal makes room only from the next cycle, so
-an entry that reaches a full log in that cycle is lost.
+A read of ``UE_LOG`` removes the entry it returns in the cycle after its
+address handshake. The removal makes room only from the next cycle, so an
+entry that reaches a full log in that cycle is lost.
 
 Writing ``INJECT`` with [31] set arms an injection with the memory ID, the
 two-bit flag and the positions that ``INJECT_POS`` holds at that time, and a

@@ -480,7 +480,7 @@ Every unit reaches 100 % except at these points:
      - Why it is not reached
    * - ``sk_cut``, the uncorrectable-error arm of the decode stage (4 lines)
      - No test puts a double-bit error into a cut word on a key's path.
-   * - ``sk_csr``, the else branch for a register without a read arm
+   * - ``sk_csr_read``, the else branch for a register without a read arm
      - Every register that can be read has its own arm, so only write-only
        registers reach the default.
    * - ``sk_scrub``, the default arm of the engine state (2 lines)

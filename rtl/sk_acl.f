@@ -35,7 +35,10 @@ sk_region_table.sv
 sk_commit.sv
 sk_mnt_arb.sv
 sk_update.sv
+sk_csr_pkg.sv
 sk_csr_counters.sv
+sk_csr_write.sv
+sk_csr_read.sv
 sk_csr.sv
 
 // ecc supervisor and statistics

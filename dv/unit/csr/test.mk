@@ -1,4 +1,5 @@
-CSR_FILES := rtl/sk_pkg.sv rtl/sk_csr_counters.sv rtl/sk_csr.sv dv/unit/csr/sk_csr_tb.sv
+CSR_FILES := rtl/sk_pkg.sv rtl/sk_csr_pkg.sv rtl/sk_csr_counters.sv rtl/sk_csr_write.sv \
+	rtl/sk_csr_read.sv rtl/sk_csr.sv dv/unit/csr/sk_csr_tb.sv
 
 define csr_test
 $(eval $(call cocotb_test,csr_$(1)))

@@ -192,6 +192,7 @@ class CsrBench:
         self.ecc_event_rate = 0.02
         self.lost_counts = [1, 1, 2, 3, 130]
         self.pop_cycles = set()
+        self.pop_due = set()
         self.pops = 0
         self.ue_reads = 0
         self.snap_cycles = []
@@ -460,6 +461,8 @@ class CsrBench:
                     self.write_results.append(done)
             if arvalid and arready:
                 self.ar_current["cycle"] = cycle
+                if m.decode(self.ar_current["address"])[0] == m.UE_LOG:
+                    self.pop_due.add(cycle + 1)
                 self.reads_open.append(self.ar_current)
                 self.ar_current = None
             if rvalid:
@@ -512,16 +515,17 @@ class CsrBench:
         # interrupt follows the visible registers
         self.check(int(dut.irq.value) == model.irq(), f"irq {int(dut.irq.value)}, expected {model.irq()}")
 
-        # read data against the state sampled one cycle before the data appeared; a
-        # log read pops the log in exactly that cycle
-        first_log_read = False
+        # read data against the state sampled in the cycle after the address
+        # handshake; a log read pops the log in exactly that cycle
+        for read in self.reads_open:
+            if read["cycle"] == cycle - 2:
+                read["snap"] = self.snapshots.get(cycle - 1)
         if int(dut.s_csr_rvalid.value) and self.reads_open:
             read = self.reads_open[0]
             if "first" not in read:
-                first_log_read = m.decode(read["address"])[0] == m.UE_LOG
-                self.ue_reads += int(first_log_read)
-                self.check(cycle - read["cycle"] >= 2, "read data earlier than two cycles")
-                snap = self.snapshots.get(cycle - 1)
+                self.ue_reads += int(m.decode(read["address"])[0] == m.UE_LOG)
+                self.check(cycle - read["cycle"] >= 3, "read data earlier than three cycles")
+                snap = read.get("snap")
                 data, resp = model.read(read["address"], snap)
                 got = (int(dut.s_csr_rdata.value), int(dut.s_csr_rresp.value))
                 self.check(
@@ -530,7 +534,9 @@ class CsrBench:
                 )
                 read["data"], read["resp"] = got
         popped = (cycle - 1) in self.pop_cycles
-        self.check(popped == first_log_read, f"log pop {int(popped)}, log read {int(first_log_read)}")
+        due = (cycle - 1) in self.pop_due
+        self.pop_due.discard(cycle - 1)
+        self.check(popped == due, f"log pop {int(popped)}, log read {int(due)}")
 
     def stub_edge(self, commit_valid):
         """The stubs act on the commands seen in this cycle."""

@@ -1,0 +1,123 @@
+package sk_csr_pkg;
+
+  import sk_pkg::*;
+
+  localparam int CSR_WORD_LSB = 2;
+  localparam int CSR_WORD_W = CSR_ADDR_W - CSR_WORD_LSB;
+  localparam int CSR_STAGE_INDEX_W = $clog2(SPILL_STAGE_WORDS);
+  localparam int CSR_COUNTER_INDEX_W = 4;
+
+  typedef enum logic [5:0] {
+    REG_NONE,
+    REG_ID,
+    REG_CONFIG0,
+    REG_CONFIG1,
+    REG_STATUS,
+    REG_INT_STATUS,
+    REG_INT_ENABLE,
+    REG_FAIL_ACTION,
+    REG_COMMIT,
+    REG_COMMIT_STATUS,
+    REG_DESC_DATA0,
+    REG_DESC_DATA1,
+    REG_DESC_WRITE,
+    REG_REGION_SELECT,
+    REG_REGION_BOUNDS,
+    REG_REGION_STATE,
+    REG_SPILL_STAGE,
+    REG_SPILL_LOAD,
+    REG_SPILL_DISARM,
+    REG_SPILL_SELECT,
+    REG_SPILL_STATE,
+    REG_DEFAULT_ACTION,
+    REG_COUNTER,
+    REG_SCRUB_CONTROL,
+    REG_SCRUB_PASSES,
+    REG_INJECT,
+    REG_INJECT_POS,
+    REG_CORR_LAST,
+    REG_UE_LOG,
+    REG_UE_LOG_STATUS,
+    REG_STATS_CMD,
+    REG_STATS_STATUS,
+    REG_STATS_PACKETS,
+    REG_STATS_BYTES_LO,
+    REG_STATS_BYTES_HI,
+    REG_STATS_FLAGS
+  } reg_e;
+
+  // register map, decoded on the word address
+  function automatic logic word_is(logic [CSR_WORD_W-1:0] word, logic [CSR_ADDR_W-1:0] offset);
+    return word == CSR_WORD_W'(offset >> CSR_WORD_LSB);
+  endfunction
+
+  function automatic logic counter_mapped(logic [CSR_COUNTER_INDEX_W-1:0] index);
+    return 32'(index) < COUNTERS;
+  endfunction
+
+  function automatic reg_e decode(logic [CSR_WORD_W-1:0] word);
+    reg_e register;
+    register = REG_NONE;
+    if (word_is(word, CSR_ID)) register = REG_ID;
+    if (word_is(word, CSR_CONFIG0)) register = REG_CONFIG0;
+    if (word_is(word, CSR_CONFIG1)) register = REG_CONFIG1;
+    if (word_is(word, CSR_STATUS)) register = REG_STATUS;
+    if (word_is(word, CSR_INT_STATUS)) register = REG_INT_STATUS;
+    if (word_is(word, CSR_INT_ENABLE)) register = REG_INT_ENABLE;
+    if (word_is(word, CSR_FAIL_ACTION)) register = REG_FAIL_ACTION;
+    if (word_is(word, CSR_COMMIT)) register = REG_COMMIT;
+    if (word_is(word, CSR_COMMIT_STATUS)) register = REG_COMMIT_STATUS;
+    if (word_is(word, CSR_DESC_DATA0)) register = REG_DESC_DATA0;
+    if (word_is(word, CSR_DESC_DATA1)) register = REG_DESC_DATA1;
+    if (word_is(word, CSR_DESC_WRITE)) register = REG_DESC_WRITE;
+    if (word_is(word, CSR_REGION_SELECT)) register = REG_REGION_SELECT;
+    if (word_is(word, CSR_REGION_BOUNDS)) register = REG_REGION_BOUNDS;
+    if (word_is(word, CSR_REGION_STATE)) register = REG_REGION_STATE;
+    if ((word >> CSR_STAGE_INDEX_W) ==
+        (CSR_WORD_W'(CSR_SPILL_STAGE >> CSR_WORD_LSB) >> CSR_STAGE_INDEX_W)) begin
+      register = REG_SPILL_STAGE;
+    end
+    if (word_is(word, CSR_SPILL_LOAD)) register = REG_SPILL_LOAD;
+    if (word_is(word, CSR_SPILL_DISARM)) register = REG_SPILL_DISARM;
+    if (word_is(word, CSR_SPILL_SELECT)) register = REG_SPILL_SELECT;
+    if (word_is(word, CSR_SPILL_STATE)) register = REG_SPILL_STATE;
+    if ((word >> PROFILE_W) == (CSR_WORD_W'(CSR_DEFAULT_ACTION >> CSR_WORD_LSB) >> PROFILE_W)) begin
+      register = REG_DEFAULT_ACTION;
+    end
+    if ((word >> CSR_COUNTER_INDEX_W) ==
+        (CSR_WORD_W'(CSR_COUNTERS >> CSR_WORD_LSB) >> CSR_COUNTER_INDEX_W) &&
+        counter_mapped(
+            word[CSR_COUNTER_INDEX_W-1:0]
+        )) begin
+      register = REG_COUNTER;
+    end
+    if (word_is(word, CSR_SCRUB_CONTROL)) register = REG_SCRUB_CONTROL;
+    if (word_is(word, CSR_SCRUB_PASSES)) register = REG_SCRUB_PASSES;
+    if (word_is(word, CSR_INJECT)) register = REG_INJECT;
+    if (word_is(word, CSR_INJECT_POS)) register = REG_INJECT_POS;
+    if (word_is(word, CSR_CORR_LAST)) register = REG_CORR_LAST;
+    if (word_is(word, CSR_UE_LOG)) register = REG_UE_LOG;
+    if (word_is(word, CSR_UE_LOG_STATUS)) register = REG_UE_LOG_STATUS;
+    if (word_is(word, CSR_STATS_CMD)) register = REG_STATS_CMD;
+    if (word_is(word, CSR_STATS_STATUS)) register = REG_STATS_STATUS;
+    if (word_is(word, CSR_STATS_PACKETS)) register = REG_STATS_PACKETS;
+    if (word_is(word, CSR_STATS_BYTES_LO)) register = REG_STATS_BYTES_LO;
+    if (word_is(word, CSR_STATS_BYTES_HI)) register = REG_STATS_BYTES_HI;
+    if (word_is(word, CSR_STATS_FLAGS)) register = REG_STATS_FLAGS;
+    return register;
+  endfunction
+
+  function automatic logic read_only(reg_e register);
+    return register inside {REG_ID, REG_CONFIG0, REG_CONFIG1, REG_STATUS, REG_COMMIT_STATUS,
+                            REG_REGION_STATE, REG_SPILL_STATE, REG_COUNTER, REG_SCRUB_PASSES,
+                            REG_CORR_LAST, REG_UE_LOG, REG_UE_LOG_STATUS, REG_STATS_STATUS,
+                            REG_STATS_PACKETS, REG_STATS_BYTES_LO, REG_STATS_BYTES_HI,
+                            REG_STATS_FLAGS};
+  endfunction
+
+  function automatic logic write_only(reg_e register);
+    return register inside {REG_COMMIT, REG_DESC_WRITE, REG_SPILL_LOAD, REG_SPILL_DISARM,
+                            REG_STATS_CMD};
+  endfunction
+
+endpackage
