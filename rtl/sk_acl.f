@@ -30,6 +30,7 @@ sk_merge.sv
 sk_resq.sv
 
 // update and control
+sk_img_data.sv
 sk_img_write.sv
 sk_region_table.sv
 sk_commit.sv

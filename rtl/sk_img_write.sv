@@ -260,140 +260,55 @@ module sk_img_write
   logic [COUNT_W-1:0] entry_remaining_r[BURSTS];
 
   logic [TAG_W-1:0] allocate_ptr_r;
-  logic [TAG_W-1:0] write_ptr_r;
   logic [TAG_W-1:0] response_ptr_r;
 
   assign table_room = !entry_valid_r[allocate_ptr_r];
 
-  // write data, one burst at a time in address order
-  // the current row's memory is kept as a one-hot select, so WREADY starts at registers
-  logic w_loaded_r;
-  logic w_refused_r;
-  logic w_action_r;
-  logic w_four_r;
-  mem_e w_mem_r;
-  logic [TREE_W-1:0] w_pipeline_r;
-  logic [7:0] w_len_r;
-  logic [FIRST_W-1:0] w_position_r;
-  logic [MAX_TREES-1:0][TREE_MEMS-1:0] w_select_r;
-  logic [ROW_W-1:0] w_target_row_r;
-  logic [1:0] w_beat_r;
-  logic [7:0] w_count_r;
-  logic w_row_bad_r;
-
+  // write data, assembled into rows
+  logic [TAG_W-1:0] load_tag;
+  logic load_ready;
+  logic load_refused;
   logic [TAG_W-1:0] current;
-  logic row_end;
-  logic burst_end;
-  logic target_busy;
-  logic w_ready;
-  logic w_handshake;
-  logic row_bad;
+  logic burst_done;
   logic row_discard;
-  logic [TAG_W-1:0] load_ptr;
-  logic load;
-  logic [FIRST_W-1:0] next_position;
-  mem_e next_mem;
-  logic [TREE_W-1:0] next_pipeline;
-  logic next_refused;
-  logic [MAX_TREES-1:0][TREE_MEMS-1:0] next_select;
-  logic [ROW_W-1:0] next_row;
 
-  assign current = write_ptr_r;
-  assign row_end = !w_four_r || w_beat_r == 2'd3;
-  assign burst_end = w_count_r == w_len_r;
-  assign target_busy = w_action_r ? i_action_busy : (w_select_r & i_busy) != '0;
-  assign w_ready = w_loaded_r && (w_refused_r || !target_busy);
-  assign w_handshake = w_ready && i_img_wvalid;
-  assign row_bad = w_row_bad_r || !(&i_img_wstrb);
-  assign row_discard = w_handshake && !w_refused_r && row_end && row_bad;
+  assign load_ready   = entry_valid_r[load_tag] && !entry_done_r[load_tag];
+  assign load_refused = entry_resp_r[load_tag] != RESP_OKAY;
 
-  assign o_img_wready = i_rst_n && w_ready;
-
-  assign o_beat_valid = w_handshake && !w_refused_r;
-  assign o_beat_action = w_action_r;
-  assign o_beat_select = w_select_r;
-  assign o_beat_index = w_beat_r;
-  assign o_beat_last = row_end;
-  assign o_beat_keep = !row_bad;
-  assign o_beat_row = w_target_row_r;
-  assign o_beat_tag = current;
-  assign o_beat_data = i_img_wdata;
-
-  // next burst once the current one ends, or the oldest one when none is loaded
-  assign load_ptr = w_loaded_r ? write_ptr_r + TAG_W'(1) : write_ptr_r;
-  assign load = (!w_loaded_r || w_handshake && burst_end) && entry_valid_r[load_ptr] &&
-      !entry_done_r[load_ptr];
-
-  // target row of the next row written, from the burst start or one past the current row
-  always_comb begin
-    if (load) begin
-      next_position = entry_first_r[load_ptr];
-      next_mem = entry_mem_r[load_ptr];
-      next_pipeline = entry_pipeline_r[load_ptr];
-      next_refused = entry_resp_r[load_ptr] != RESP_OKAY;
-    end else begin
-      next_position = w_position_r + FIRST_W'(1);
-      next_mem = w_mem_r;
-      next_pipeline = w_pipeline_r;
-      next_refused = w_refused_r;
-    end
-    next_select = '0;
-    if (next_mem == MEM_LEAF) begin
-      next_row = ROW_W'(next_position >> LEAF_LOG);
-      next_select[next_pipeline][4'(LOCAL_LEAF0)+4'(next_position[LEAF_LOG-1:0])] = 1'b1;
-    end else begin
-      next_row = next_position[ROW_W-1:0];
-      next_select[next_pipeline][{1'b0, next_mem[2:0]}] = 1'b1;
-    end
-    if (next_refused || next_mem == MEM_ACTION) begin
-      next_select = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_loaded_r <= 1'b0;
-      w_refused_r <= 1'b0;
-      w_action_r <= 1'b0;
-      w_four_r <= 1'b0;
-      w_mem_r <= MEM_CUT0;
-      w_pipeline_r <= '0;
-      w_len_r <= '0;
-      w_position_r <= '0;
-      w_select_r <= '0;
-      w_target_row_r <= '0;
-      w_beat_r <= '0;
-      w_count_r <= '0;
-      w_row_bad_r <= 1'b0;
-      write_ptr_r <= '0;
-    end else begin
-      if (load) begin
-        w_loaded_r <= 1'b1;
-        w_refused_r <= next_refused;
-        w_action_r <= next_mem == MEM_ACTION;
-        w_four_r <= four_beat(next_mem);
-        w_mem_r <= next_mem;
-        w_pipeline_r <= next_pipeline;
-        w_len_r <= entry_len_r[load_ptr];
-      end else if (w_handshake && burst_end) begin
-        w_loaded_r <= 1'b0;
-      end
-      if (load || w_handshake && row_end) begin
-        w_position_r <= next_position;
-        w_select_r <= next_select;
-        w_target_row_r <= next_row;
-      end
-
-      if (w_handshake) begin
-        w_count_r <= burst_end ? 8'd0 : w_count_r + 8'd1;
-        w_beat_r <= row_end || burst_end ? 2'd0 : w_beat_r + 2'd1;
-        w_row_bad_r <= !row_end && !burst_end && row_bad;
-        if (burst_end) begin
-          write_ptr_r <= write_ptr_r + TAG_W'(1);
-        end
-      end
-    end
-  end
+  sk_img_data #(
+      .LEAF_SIZE(LEAF_SIZE),
+      .TAG_W    (TAG_W),
+      .FIRST_W  (FIRST_W)
+  ) u_data (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_img_wdata    (i_img_wdata),
+      .i_img_wstrb    (i_img_wstrb),
+      .i_img_wlast    (i_img_wlast),
+      .i_img_wvalid   (i_img_wvalid),
+      .o_img_wready   (o_img_wready),
+      .o_load_tag     (load_tag),
+      .i_load_ready   (load_ready),
+      .i_load_refused (load_refused),
+      .i_load_mem     (entry_mem_r[load_tag]),
+      .i_load_pipeline(entry_pipeline_r[load_tag]),
+      .i_load_first   (entry_first_r[load_tag]),
+      .i_load_len     (entry_len_r[load_tag]),
+      .o_tag          (current),
+      .o_burst_done   (burst_done),
+      .o_row_discard  (row_discard),
+      .o_beat_valid   (o_beat_valid),
+      .o_beat_action  (o_beat_action),
+      .o_beat_select  (o_beat_select),
+      .o_beat_index   (o_beat_index),
+      .o_beat_last    (o_beat_last),
+      .o_beat_keep    (o_beat_keep),
+      .o_beat_row     (o_beat_row),
+      .o_beat_tag     (o_beat_tag),
+      .o_beat_data    (o_beat_data),
+      .i_busy         (i_busy),
+      .i_action_busy  (i_action_busy)
+  );
 
   // rows landed per burst in this cycle
   logic [COUNT_W-1:0] landed_count[BURSTS];
@@ -440,7 +355,7 @@ module sk_img_write
         if (response_load && response_ptr_r == TAG_W'(e)) begin
           entry_valid_r[e] <= 1'b0;
         end
-        if (w_handshake && burst_end && current == TAG_W'(e)) begin
+        if (burst_done && current == TAG_W'(e)) begin
           entry_done_r[e] <= 1'b1;
         end
         if (row_discard && current == TAG_W'(e)) begin
@@ -571,9 +486,9 @@ module sk_img_write
   assign o_idle = !peek_valid_r && entry_valid_r == '0 && !bvalid_r && !r_active_r;
 
   logic unused_sideband;
-  assign unused_sideband = ^{i_img_awlock, i_img_awcache, i_img_awprot, i_img_awqos, i_img_wlast,
-                             i_img_araddr, i_img_arsize, i_img_arburst, i_img_arlock,
-                             i_img_arcache, i_img_arprot, i_img_arqos};
+  assign unused_sideband = ^{i_img_awlock, i_img_awcache, i_img_awprot, i_img_awqos, i_img_araddr,
+                             i_img_arsize, i_img_arburst, i_img_arlock, i_img_arcache,
+                             i_img_arprot, i_img_arqos};
 
 `ifndef SYNTHESIS
   // handshake rules on the channels
@@ -582,13 +497,6 @@ module sk_img_write
       i_img_awvalid && !o_img_awready |=> i_img_awvalid &&
       $stable(
       {i_img_awid, i_img_awaddr, i_img_awlen, i_img_awsize, i_img_awburst}
-  ));
-
-  a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_img_wvalid && !o_img_wready |=> i_img_wvalid &&
-      $stable(
-      {i_img_wdata, i_img_wstrb, i_img_wlast}
   ));
 
   a_ar_stable :
@@ -609,10 +517,6 @@ module sk_img_write
       $stable(
       {o_img_rid, o_img_rresp, o_img_rlast}
   ));
-
-  a_wlast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_handshake |-> i_img_wlast == burst_end);
 
   a_peek_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) peek_valid_r |-> i_img_awvalid);

@@ -1,5 +1,5 @@
-UPDATE_FILES := rtl/sk_pkg.sv rtl/sk_img_write.sv rtl/sk_region_table.sv rtl/sk_commit.sv \
-	rtl/sk_mnt_arb.sv rtl/sk_update.sv dv/unit/update/sk_update_tb.sv
+UPDATE_FILES := rtl/sk_pkg.sv rtl/sk_img_data.sv rtl/sk_img_write.sv rtl/sk_region_table.sv \
+	rtl/sk_commit.sv rtl/sk_mnt_arb.sv rtl/sk_update.sv dv/unit/update/sk_update_tb.sv
 
 # two tree pipelines of four regions, and four pipelines of three regions with 8-slot leaves
 define update_test
