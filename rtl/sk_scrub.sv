@@ -78,6 +78,7 @@ module sk_scrub
   logic [SCRUB_ROW_W-1:0] row1_r;
   logic [SCRUB_ROW_W-1:0] row2_r;
   logic [31:0] passes_r;
+  logic pass_end_r;
 
   assign interval = (i_interval == '0) ? 16'd1 : i_interval;
   // a round ends in the cycle of its last grant, so an interval of 1 reads every cycle
@@ -97,6 +98,7 @@ module sk_scrub
       pending_r <= '0;
       row_r <= '0;
       passes_r <= '0;
+      pass_end_r <= 1'b0;
     end else begin
       if (round_start) timer_r <= interval - 1'b1;
       else if (timer_r != '0) timer_r <= timer_r - 1'b1;
@@ -106,7 +108,9 @@ module sk_scrub
 
       pending_r <= pending_nxt;
       row_r <= row_nxt;
-      if (round_done && row_r == LAST_ROW) passes_r <= passes_r + 1'b1;
+      // the count follows the wrap by a cycle, to keep the round logic off the adder
+      pass_end_r <= round_done && row_r == LAST_ROW;
+      if (pass_end_r) passes_r <= passes_r + 1'b1;
     end
   end
 
@@ -458,7 +462,7 @@ module sk_scrub
   assert property (disable iff (!i_rst_n) round_active_r && !round_done |=> $stable(row_r));
 
   a_passes_on_wrap :
-  assert property (disable iff (!i_rst_n) passes_r != $past(passes_r) |-> row_r == '0);
+  assert property (disable iff (!i_rst_n) passes_r != $past(passes_r) |-> $past(row_r == '0));
 
   a_grant_pending :
   assert property (disable iff (!i_rst_n) (scrub_grant & ~pending_r) == '0);
