@@ -259,6 +259,11 @@ module sk_ecc_mem #(
       stage_write_r == i_mnt_write && stage_row_r == RAM_ADDR_W'(i_mnt_row) &&
       (!stage_write_r || stage_code_r == mnt_code));
 
+  a_row_enables_decoded :
+  assert property (disable iff (!i_rst_n) ram_rows == (ram_en ? tile_row_enable(
+      ram_addr
+  ) : TILE_ROWS'(0)));
+
   a_grant_from_stage :
   assert property (disable iff (!i_rst_n) o_mnt_ready |-> $past(i_mnt_valid));
 

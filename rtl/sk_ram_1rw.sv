@@ -16,7 +16,8 @@ module sk_ram_1rw #(
   // o_rdata holds the last read until the next read, in flops and in tiles alike
 
   // The caller gives the tile row enables already decoded, so that they can
-  // leave flops. They must match i_en and the upper address bits.
+  // leave flops. They must match i_en and the upper address bits, which the
+  // caller checks, because only the caller knows when it is out of reset.
 
   if (sk_pkg::ram_in_flops(DEPTH, WIDTH)) begin : g_flops
 
@@ -90,15 +91,6 @@ module sk_ram_1rw #(
   end
 
 `ifndef SYNTHESIS
-  localparam int TILE_LOG = $clog2(sk_pkg::ram_tile_depth(DEPTH, WIDTH));
-
-  a_row_enable_decoded :
-  assert property (@(posedge i_clk) i_en |-> i_row_enable == TILE_ROWS'(1) << (32'(i_addr) >> TILE_LOG))
-  else $error("row enables %0h do not match address %0d", i_row_enable, i_addr);
-
-  a_row_enable_idle :
-  assert property (@(posedge i_clk) |i_row_enable |-> i_en);
-
   a_addr_range :
   assert property (@(posedge i_clk) i_en |-> 32'(i_addr) < DEPTH)
   else $error("address %0d past depth %0d", i_addr, DEPTH);
