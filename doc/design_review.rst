@@ -50,7 +50,7 @@ is listed in the README's known issues.
        ``top_last_free_region`` (held write released at drain), the
        ``update_races_small`` and ``update_races_wide`` unit tests (a row in
        the evaluation cycle), ``update_held_release`` (a held write released
-       in the cycle of a commit naming its region, a known failure), the
+       in the cycle of a commit naming its region), the
        landing assertion in ``sk_update``, the message protocol model.
    * - 4
      - Bounds of a FREE region are moved over rows that an ACTIVE region

@@ -413,10 +413,10 @@ as far as it reaches ``sk_update``, and otherwise by the top-level test named.
        test-update_held_release``)
      - A commit naming a DRAINING region, evaluated in the first cycle in
        which the region reads FREE, while a write to that region is held.
-     - The write is written and the commit refused with ROWS_PENDING. This
-       is a known failure. The update engine takes a held write one cycle
-       after its region first reads FREE, so the commit is accepted and the
-       write, taken after the commit point, is refused with SLVERR.
+     - The write is written and the commit refused with ROWS_PENDING. The
+       update engine takes a held write one cycle after its region first
+       reads FREE, so the held address counts as a pending row for commits
+       from that first FREE cycle until its handshake.
      - None for the collision. ``top_last_free_region`` and
        ``top_image_commit_race`` release held writes without a commit.
 

@@ -156,7 +156,6 @@ unit. Names are as registered with make.
      - Update engine
      - The protocol models' counterexamples as directed cases, each driven
        at the cycle of its collision (see the protocol models document).
-       ``update_held_release`` is a known failure.
    * - ``ecc_unit_small``, ``ecc_unit_wide``
      - Scrubber and error logs
      - The scrub walk idle and under load, repair of corrected rows,

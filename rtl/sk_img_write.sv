@@ -60,6 +60,7 @@ module sk_img_write
     input logic i_lookup_valid,
     input logic i_commit_evaluate,
     output logic [TREES-1:0][REGIONS-1:0] o_pending,
+    output logic [TREES-1:0][REGIONS-1:0] o_commit_pending,
 
     output logic o_beat_valid,
     output logic o_beat_action,
@@ -437,6 +438,27 @@ module sk_img_write
             o_pending[p][r] = 1'b1;
           end
         end
+      end
+    end
+  end
+
+  // an address held on a draining region keeps that region pending for commits
+  // from the cycle the region turns FREE until its handshake, so a commit
+  // evaluated in between is refused rather than the held write
+  logic held_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else begin
+      held_r <= peek_valid_r && !aw_handshake && (held_r || peek_held);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < TREES; p++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        o_commit_pending[p][r] = o_pending[p][r] ||
+            (held_r && peek_pipeline == TREE_W'(p) && peek_region == REGION_W'(r));
       end
     end
   end

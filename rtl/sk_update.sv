@@ -93,6 +93,7 @@ module sk_update
 
   region_state_e state[TREES][REGIONS];
   logic [TREES-1:0][REGIONS-1:0] pending;
+  logic [TREES-1:0][REGIONS-1:0] commit_pending;
 
   logic [TREE_W-1:0] lookup_pipeline;
   logic [REGION_W-1:0] lookup_region;
@@ -178,6 +179,7 @@ module sk_update
       .i_lookup_valid(lookup_valid),
       .i_commit_evaluate(commit_evaluate),
       .o_pending(pending),
+      .o_commit_pending(commit_pending),
       .o_beat_valid(beat_valid),
       .o_beat_action(beat_action),
       .o_beat_select(beat_select),
@@ -242,7 +244,7 @@ module sk_update
       .o_query_profile(o_query_profile),
       .i_query_state(i_query_state),
       .i_state(state),
-      .i_pending(pending),
+      .i_pending(commit_pending),
       .o_evaluate(commit_evaluate),
       .o_activate(activate),
       .o_activate_region(activate_region),

@@ -494,6 +494,8 @@ class Bench:
             self.aw_wait += 1
             if model.held(plan.addr, plan.length, plan.size, plan.burst_type):
                 self.stats["aw_held_cycles"] += 1
+                if now > plan.offered:
+                    model.note_held(plan.addr, now)
                 self.aw_wait = 0
             elif model.outstanding() >= 8:
                 self.aw_wait = 0

@@ -99,6 +99,7 @@ class Commit:
     spill: bool
     cycle: int
     descriptors: list
+    response_cycle: int = -1
 
 
 class UpdateModel:
@@ -125,6 +126,7 @@ class UpdateModel:
         self.bounds_request = None
         self.free_next = []
         self.commit_log = []
+        self.held_since = None
 
     # region state as seen by events of the current cycle
     def region(self, pipeline, region):
@@ -164,6 +166,7 @@ class UpdateModel:
         self.commit = None
         if cycle - commit.cycle > 6:
             raise CheckError(f"commit response {cycle - commit.cycle} cycles after the request")
+        commit.response_cycle = cycle
         expected = self.evaluate(commit)
         if code != expected:
             raise CheckError(f"commit of profile {commit.profile} mask {commit.mask:#x}"
@@ -206,6 +209,10 @@ class UpdateModel:
                 return COMMIT_REGION_BUSY
         for tree, region in named:
             if self.snap[tree][region][1] != 0:
+                return COMMIT_ROWS_PENDING
+        if self.held_since is not None:
+            cycle, target = self.held_since
+            if cycle <= commit.response_cycle - 2 and target in named:
                 return COMMIT_ROWS_PENDING
         return COMMIT_OK
 
@@ -259,6 +266,12 @@ class UpdateModel:
             return bad or offset % 64 != 0 or (length + 1) % 4 != 0
         return bad or offset % 16 != 0
 
+    # an address held since an earlier cycle holds its region pending for commits until its
+    # handshake, also in the cycles after the region turns FREE
+    def note_held(self, addr, cycle):
+        if self.held_since is None:
+            self.held_since = (cycle, (addr >> 34 & 3, addr >> 27 & 0x7F))
+
     def held(self, addr, length, size, burst_type):
         mem, pipeline, region = addr >> 36 & 0xF, addr >> 34 & 3, addr >> 27 & 0x7F
         if not self.mapped(mem, pipeline, region) or self.malformed(addr, length, size, burst_type):
@@ -266,6 +279,7 @@ class UpdateModel:
         return self.table[pipeline][region].state in (DRAINING, RETIRING)
 
     def aw_handshake(self, awid, addr, length, size, burst_type, cycle):
+        self.held_since = None
         mem, pipeline, region = addr >> 36 & 0xF, addr >> 34 & 3, addr >> 27 & 0x7F
         offset = addr & ((1 << 27) - 1)
         burst = Burst(awid, addr, length, cycle, OKAY, pipeline, region, mem)
