@@ -245,8 +245,9 @@ class _Allocator:
 
 
 class _Builder:
-    def __init__(self, pairs, geometry, bounds, region, pipeline, share_actions):
+    def __init__(self, pairs, geometry, bounds, region, pipeline, share_actions, deep=False):
         self.pairs = pairs
+        self.deep = deep
         self.geometry = geometry
         self.bounds = bounds
         self.region = region
@@ -451,6 +452,51 @@ class _Builder:
             return None
         return best[1:]
 
+    def choose_deep_split(self, rules, remaining):
+        """A split whose largest child keeps about the share of rules that lets
+        the remaining split levels each take off an equal part."""
+        count = len(rules)
+        target = self.leaf_size + (count - self.leaf_size) * (remaining - 1) // remaining
+        best = None
+        for position, code in enumerate(SPLIT_FIELDS):
+            intervals = [self.ranges[index][position] for index in rules]
+            for thresholds in self.peel_thresholds(intervals, mask_bits(ADDR_BITS)):
+                children = self.split_children(rules, position, thresholds)
+                largest = max(len(child) for child in children)
+                if largest >= count:
+                    continue
+                score = (abs(largest - target), largest, sum(len(child) for child in children), position)
+                if best is None or score < best[0]:
+                    best = (score, code, thresholds, children)
+        if best is None:
+            return None
+        return best[1:]
+
+    def peel_thresholds(self, intervals, field_max):
+        """Threshold triples in which child 0 or child 3 keeps the rules on one
+        side of a cut point and the other three children share the rest."""
+        points = set()
+        for interval_low, interval_high in intervals:
+            if 0 <= interval_low - 1 < field_max:
+                points.add(interval_low - 1)
+            if 0 <= interval_high < field_max:
+                points.add(interval_high)
+        triples = set()
+        for point in sorted(points):
+            upper = [interval for interval in intervals if interval[1] > point]
+            middle = self.best_threshold(upper, point + 1, field_max)
+            middle = point if middle is None else middle
+            top = [interval for interval in upper if interval[1] > middle]
+            high = self.best_threshold(top, middle + 1, field_max)
+            triples.add((point, middle, middle if high is None else high))
+            lower = [interval for interval in intervals if interval[0] <= point]
+            middle = self.best_threshold(lower, 0, point)
+            middle = point if middle is None else middle
+            bottom = [interval for interval in lower if interval[0] <= middle]
+            low = self.best_threshold(bottom, 0, middle)
+            triples.add((middle if low is None else low, middle, point))
+        return sorted(triples)
+
     def split_children(self, rules, position, thresholds):
         edges = (-1,) + tuple(thresholds) + (mask_bits(ADDR_BITS),)
         children = [[] for _ in range(4)]
@@ -513,7 +559,10 @@ class _Builder:
             return node
         if node.stuck:
             return None
-        choice = self.choose_split(node.rules)
+        if self.deep:
+            choice = self.choose_deep_split(node.rules, split_level(SPLIT_LEVELS) - level)
+        else:
+            choice = self.choose_split(node.rules)
         if choice is None:
             node.stuck = True
             return None
@@ -693,7 +742,9 @@ class _Builder:
         }
 
 
-def build_tree(rules, leaf_size, depths, bounds, region=0, pipeline=0, actions=None, share_actions=False):
+def build_tree(
+    rules, leaf_size, depths, bounds, region=0, pipeline=0, actions=None, share_actions=False, deep=False
+):
     """Lays out one tree.
 
     ``rules`` holds (Rule, Action) pairs or Rules whose actions come from
@@ -701,7 +752,9 @@ def build_tree(rules, leaf_size, depths, bounds, region=0, pipeline=0, actions=N
     equal ``leaf_size``. ``bounds`` is the region's Bounds; every row written
     lies inside them. Rules that do not fit a leaf or the leaf memory are
     dropped from the whole tree and returned in ``unplaced``. Action words are
-    one per rule unless ``share_actions`` is set.
+    one per rule unless ``share_actions`` is set. With ``deep`` each split
+    takes off only part of its rules, spread over the split levels left, so
+    that a node reaches its leaves as late as the split levels allow.
     """
     if not isinstance(depths, Geometry):
         raise TypeError("depths must be the block's Geometry")
@@ -711,7 +764,7 @@ def build_tree(rules, leaf_size, depths, bounds, region=0, pipeline=0, actions=N
         if first <= last and last >= depths.depth(target):
             raise BuildError(f"bounds of target {target} pass its depth {depths.depth(target)}")
     pairs = normalize_rules(rules, actions)
-    builder = _Builder(pairs, depths, bounds, region, pipeline, share_actions)
+    builder = _Builder(pairs, depths, bounds, region, pipeline, share_actions, deep)
     builder.build()
     return builder.layout()
 

@@ -331,6 +331,88 @@ def generate(name, id_space=None, first_priority=0, catch_all=True):
     return pairs
 
 
+# a deep tree: cut 0 on the byte below the site prefix, cut 1 on the next
+# byte, then a chain of rules under one host that only the split levels part
+DEEP_SPOKES = (0x10, 0x50, 0x90)
+DEEP_HUB = 0xD0
+DEEP_HUB_SPOKES = (0x10, 0x50)
+DEEP_CHAIN = 0x90
+DEEP_SPOKE_RULES = 3
+DEEP_CHAIN_EXTRA = 24
+
+
+def deep_set(seed, ipv6, leaf_size, ids, first_priority=0):
+    """(Rule, Action) pairs for one tree that walks every level when built with
+    ``build_tree(..., deep=True)``.
+
+    Destinations sit in one site: a few rules on each of three subnets that
+    cut 0 parts, a few on each of two hosts or subnets below a fourth subnet
+    that cut 1 parts, and ``leaf_size + 24`` rules under one destination with
+    nested prefixes and narrow source prefixes, port ranges and protocols,
+    which only the split levels can part. Sources are never small, so the cuts
+    use destination bits only. ``ids`` gives the rule IDs, one a rule.
+    """
+    rng = random.Random(seed)
+    policy = _Policy(rng, ipv6)
+    if ipv6:
+        site, site_len = IPV6_BASE | rng.getrandbits(16) << 80, 48
+    else:
+        site, site_len = ipv4_prefix(10 << 24 | rng.getrandbits(8) << 16, 16)
+
+    def below(value, length, byte):
+        return value | byte << (128 - length - 8), length + 8
+
+    def source():
+        if ipv6:
+            length = rng.choice((16, 24, 32, 40))
+            return (0x2 << 124 | rng.getrandbits(124)) & prefix_mask(length), length
+        return ipv4_prefix(rng.getrandbits(32), rng.choice((0, 4, 8, 12)))
+
+    def ports(width):
+        low = rng.randrange(PORT_MAX - width)
+        return low, low + rng.randrange(width)
+
+    def rule(dst, **others):
+        src = source()
+        dst_ports = ports(64)
+        protocol = rng.choice(((TCP, 0xFF), (UDP, 0xFF), (0x10, 0xF0), (0, 0)))
+        values = _fields(
+            src, dst, dst_port_lo=dst_ports[0], dst_port_hi=dst_ports[1],
+            proto_value=protocol[0], proto_mask=protocol[1],
+        )
+        values.update(others)
+        return values
+
+    shapes = []
+    for byte in DEEP_SPOKES:
+        subnet = below(site, site_len, byte)
+        shapes += [rule(subnet) for _ in range(DEEP_SPOKE_RULES)]
+    hub = below(site, site_len, DEEP_HUB)
+    for byte in DEEP_HUB_SPOKES:
+        shapes += [rule(below(*hub, byte)) for _ in range(DEEP_SPOKE_RULES)]
+    chain = below(*hub, DEEP_CHAIN)
+    host = chain[0] | rng.getrandbits(128 - chain[1])
+    for _ in range(leaf_size + DEEP_CHAIN_EXTRA):
+        length = rng.randint(chain[1], 128)
+        src_ports = ports(4096)
+        shapes.append(
+            rule((host & prefix_mask(length), length), src_port_lo=src_ports[0], src_port_hi=src_ports[1])
+        )
+    if len(ids) < len(shapes):
+        raise ValueError(f"{len(shapes)} rules need as many IDs, {len(ids)} given")
+    pairs = []
+    priority = first_priority
+    for values, rule_id in zip(shapes, ids):
+        priority += rng.choice((1, 1, 2))
+        pairs.append((Rule(priority=priority, rule_id=rule_id, **values), policy.action()))
+    rng.shuffle(pairs)
+    return pairs
+
+
+def deep_set_size(leaf_size):
+    return (len(DEEP_SPOKES) + len(DEEP_HUB_SPOKES)) * DEEP_SPOKE_RULES + leaf_size + DEEP_CHAIN_EXTRA
+
+
 def rule_set_names():
     """The names the self-checks and the top-level tests sweep."""
     return [

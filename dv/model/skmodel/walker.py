@@ -38,7 +38,8 @@ class MissingRow(KeyError):
 class WalkResult:
     """Outcome of one tree walk.
 
-    ``reads`` lists every (memory ID, row) that the lookup reads, in order.
+    ``reads`` lists every (memory ID, row) that the lookup reads, in order,
+    and ``levels`` the pointer level of each read.
     ``action_read`` is the (memory ID, row, word) of the action word named by
     the best slot, which the block reads only when that slot wins the merge.
     """
@@ -46,6 +47,16 @@ class WalkResult:
     slot: int | None = None
     entry: LeafSlot | None = None
     reads: list = field(default_factory=list)
+    levels: list = field(default_factory=list)
+
+    @property
+    def deepest(self):
+        """Pointer level of the deepest cut or split node read, the leaf level
+        when the walk read only leaf slots, or None when it read nothing."""
+        nodes = [level for level in self.levels if level != LEVEL_LEAF]
+        if nodes:
+            return max(nodes)
+        return LEVEL_LEAF if self.levels else None
 
     @property
     def hit(self):
@@ -123,6 +134,7 @@ def walk_rows(memory, descriptor, key, geometry, pipeline=0, strict=True):
         if level in (LEVEL_CUT0, LEVEL_CUT1):
             row = (pointer.address + cut_index(params, key)) % geometry.depth(target)
             result.reads.append((memory_id(pipeline, target), row))
+            result.levels.append(level)
             word = CutWord.from_int(read(target, row))
             pointer = word.pointer
             params = word.params
@@ -132,6 +144,7 @@ def walk_rows(memory, descriptor, key, geometry, pipeline=0, strict=True):
         if LEVEL_SPLIT0 <= level < LEVEL_SPLIT0 + SPLIT_LEVELS:
             row = pointer.address % geometry.depth(target)
             result.reads.append((memory_id(pipeline, target), row))
+            result.levels.append(level)
             node = SplitNode.from_int(read(target, row))
             pointer = node.children[split_child(node, key)]
             continue
@@ -145,6 +158,7 @@ def walk_rows(memory, descriptor, key, geometry, pipeline=0, strict=True):
             result.reads.append(
                 (memory_id(pipeline, MEMORY_ID_LEAF0 + column), slot // geometry.leaf_size)
             )
+            result.levels.append(level)
             entry = LeafSlot.from_int(read(TARGET_LEAF, slot))
             if not entry.valid or not entry.rule.matches(key):
                 continue

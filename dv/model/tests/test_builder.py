@@ -209,3 +209,35 @@ def test_build_speed():
     profile = build_profile(pairs, geometry_, bounds, [0, 0, 0, 0])
     assert time.monotonic() - start < 10
     assert len(profile.spill) <= geometry_.spill
+
+
+@pytest.mark.parametrize("leaf_size", (8, 4))
+@pytest.mark.parametrize("ipv6", (False, True))
+def test_deep_trees_use_every_level(leaf_size, ipv6):
+    geometry_ = geometry.Geometry(profiles=4, trees=4, leaf_size=leaf_size, rules=2048)
+    for pipeline in range(4):
+        bounds = geometry.even_bounds(geometry_, pipeline, 1, 4)
+        size = rulegen.deep_set_size(leaf_size)
+        pairs = rulegen.deep_set(f"deep/{pipeline}/{ipv6}", ipv6, leaf_size, range(100, 100 + size))
+        image = build_tree(pairs, leaf_size, geometry_, bounds, region=1, pipeline=pipeline, deep=True)
+        assert not image.unplaced
+        assert sorted(image.stats["nodes_by_level"]) == list(range(1, LEVEL_LEAF))
+        for (target, row) in image.memory:
+            leaf_row = row // leaf_size if target == TARGET_LEAF else row
+            assert bounds.contains(target, leaf_row), (target, row)
+        keys = rulegen.hit_keys(pairs, 600, f"deep/{pipeline}")
+        keys += rulegen.boundary_keys(pairs, 300, f"deep/{pipeline}")
+        keys += rulegen.random_keys(100, f"deep/{pipeline}")
+        assert not mismatches(image, keys)
+        deepest = {walk(image, key).deepest for key in keys}
+        assert set(range(1, LEVEL_LEAF)) <= deepest
+        assert any(sorted(set(walk(image, key).levels)) == list(range(1, LEVEL_LEAF + 1)) for key in keys)
+
+
+def test_deep_option_leaves_other_trees_alone():
+    geometry_, pairs, profile = profile_for("acl-small-1", "t4-l8")
+    image = profile.trees[0]
+    group = [pair for pair in image.rules]
+    deep = build_tree(group, 8, geometry_, image.bounds, region=image.region, deep=True)
+    keys = rulegen.key_mix(group, [deep], KEYS_PER_TREE, "deep-option")
+    assert not mismatches(deep, keys)

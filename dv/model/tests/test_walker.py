@@ -181,3 +181,14 @@ def test_missing_rows():
     with pytest.raises(MissingRow):
         walk_rows({}, descriptor(leaf_pointer(0, 1)), Key(), GEOMETRY)
     assert not walk_rows({}, descriptor(leaf_pointer(0, 1)), Key(), GEOMETRY, strict=False).hit
+
+
+def test_levels_and_deepest():
+    memory = {(TARGET_LEAF, 3): slot(ANY)}
+    walked = walk_rows(memory, descriptor(leaf_pointer(3, 1)), Key(), GEOMETRY)
+    assert walked.levels == [LEVEL_LEAF] and walked.deepest == LEVEL_LEAF
+    node = SplitNode(FIELD_DST_PORT, (0, 0, 0), (leaf_pointer(3, 1),) * 4)
+    memory[(TARGET_SPLIT0 + 5, 2)] = node.to_int()
+    walked = walk_rows(memory, descriptor(Pointer(split_level(5), 2, 0)), Key(), GEOMETRY)
+    assert walked.levels == [split_level(5), LEVEL_LEAF] and walked.deepest == split_level(5)
+    assert walk_rows(memory, Descriptor(), Key(), GEOMETRY).deepest is None
