@@ -83,6 +83,19 @@ def sample_corner(name):
     pass
 
 
+TREE_LEVELS = ["cut0", "cut1"] + [f"split{level}" for level in range(6)] + ["leaf"]
+PIPELINES = 4
+
+
+@CoverPoint(
+    "sk.tree.depth",
+    xf=lambda pipeline, level: f"p{pipeline}.{level}",
+    bins=[f"p{pipeline}.{level}" for pipeline in range(PIPELINES) for level in TREE_LEVELS],
+)
+def sample_tree_depth(pipeline, level):
+    pass
+
+
 def hits(name):
     return dict(coverage_db[name].detailed_coverage)
 

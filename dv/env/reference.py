@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 from skmodel import regs
 from skmodel.fields import (
+    LEVEL_CUT0,
     SPILL_STAGE_WORDS,
     TARGET_ACTION,
     TARGET_BEATS,
@@ -97,6 +98,7 @@ class Reference:
         result = self.model.classify(key, accept.cycle)
         self.model.statistics.count(result, key.frame_length)
         self.sample_corners(key, result)
+        self.sample_depth(key, accept.cycle)
         if result.err_bad_key:
             coverage.sample_result_kind("err_bad_key")
         elif result.err_uncorrectable:
@@ -119,6 +121,12 @@ class Reference:
                 break
         if result.hit and result.rule_id in self.wildcard_ids.get(key.profile, ()):
             coverage.sample_corner("full_wildcard")
+
+    def sample_depth(self, key, cycle):
+        for pipeline, walked in self.model.walks(key, cycle).items():
+            level = walked.deepest
+            if level is not None:
+                coverage.sample_tree_depth(pipeline, coverage.TREE_LEVELS[level - LEVEL_CUT0])
 
     # images
 

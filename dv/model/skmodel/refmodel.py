@@ -378,6 +378,18 @@ class RefModel:
                 return rule, action, is_spill
         return None
 
+    def walks(self, key, accept_cycle):
+        """Walk of the key in every tree of its version that was committed with
+        a TreeImage, by tree pipeline."""
+        if not 0 <= key.profile < self.profiles:
+            return {}
+        version = self.version(key.profile, accept_cycle)
+        return {
+            pipeline: walk(tree.image, key, strict=False)
+            for pipeline, tree in enumerate(version.trees)
+            if tree.image is not None
+        }
+
     def path(self, key, accept_cycle, pipelines=None):
         """Reads of the key's lookup: a list of (memory ID, row) over the trees,
         and the (memory ID, row, word) of the action read, or None when no tree
