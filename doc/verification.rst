@@ -98,6 +98,14 @@ mixtures of both, and one name always gives the same rules. Tests take a whole
 set or part of one. ``make test-model-py`` runs the model's own tests with
 pytest.
 
+To reach every cut and split level, the deep tests use a rule set of their own
+shape (``rulegen.deep_set``). Its destinations give cut 0 and cut 1 something
+to part, and a chain of rules under one destination, with nested prefixes,
+narrow source prefixes, port ranges and protocols, is left to the split
+levels. With ``build_tree(..., deep=True)`` each split keeps in its
+largest child about the share of rules that lets every split level left take
+off an equal part, so the chain reaches its leaves only after split level 5.
+
 Unit tests
 ----------
 
@@ -257,6 +265,20 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
    * - ``top_stats_saturation_race``
      - Long frames hit one rule in every admitted cycle while snapshots of it
        are taken, and the snapshots add up to the model's hits and bytes.
+   * - ``top_deep_walk``, ``top_deep_walk_leaf4``
+     - IPv4 and IPv6 trees in all four pipelines whose keys walk cut 0, cut 1
+       and split levels 0 to 5 to the leaf, every bin of ``sk.tree.depth``,
+       keys at t and t + 1 for every threshold t of every split node where
+       the walk still reaches that node with such a value, and a deep
+       rewrite committed while only keys of its profile are admitted (default
+       configuration, and the same with 4-slot leaves).
+   * - ``top_deep_errors``
+     - A single-bit error in the cut-0 word on most keys' path, corrected with
+       results and L unchanged, counted and named in ``CORR_LAST``. Then
+       double-bit errors, one at a time, in a live cut-0 word, cut-1 word and
+       split-5 node: the keys that read the word get the fail action with
+       ``err_uncorrectable``, ``UE_LOG`` holds one entry with its memory and
+       row for each such key, and the interrupt rises and clears (4 trees).
 
 The parameter sweep (``sweep_*``) builds the top level at ten points that
 together span 1 to 4 trees, 4- and 8-slot leaves, 1,024 to 8,192 rules, 16 to
@@ -305,6 +327,11 @@ test exports its bins, which ``make coverage`` sums.
    * - ``sk.corner``
      - A fully wildcarded rule, a key equal to a split threshold, ports 0 and
        65535.
+   * - ``sk.tree.depth``
+     - For each of the four tree pipelines, the deepest level that a key's walk
+       read: cut 0, cut 1, split 0 to split 5, or the leaf when the tree is
+       one leaf. It is taken from the testbench's walk of the committed image
+       for every checked key.
 
 Protocol models
 ---------------
@@ -450,7 +477,9 @@ at elaboration and never run in simulation, and the code inside
 The figures below were measured with ``make coverage`` over the 86 registered
 simulator tests, all of which passed. The run took 84 minutes with four jobs,
 nearly all of it in the Verilator builds, of which the two largest (four tree
-pipelines at 8,192 and 32,768 rules) took 45 and 48 minutes each.
+pipelines at 8,192 and 32,768 rules) took 45 and 48 minutes each. The
+figures predate the ``top_deep_*`` tests and the cover point
+``sk.tree.depth``, and ``make coverage`` has not been run with them.
 
 .. list-table::
    :header-rows: 1
@@ -479,7 +508,8 @@ Every unit reaches 100 % except at these points:
    * - Point
      - Why it is not reached
    * - ``sk_cut``, the uncorrectable-error arm of the decode stage (4 lines)
-     - No test puts a double-bit error into a cut word on a key's path.
+     - No test of that run put a double-bit error into a cut word on a key's
+       path. ``top_deep_errors`` now does.
    * - ``sk_csr``, the else branch for a register without a read arm
      - Every register that can be read has its own arm, so only write-only
        registers reach the default.
@@ -495,13 +525,13 @@ Not covered yet
 
 * ``make coverage`` takes 84 minutes, so it runs outside CI.
 * No test reaches the bins ``sk.reset.during`` (idle) and ``sk.result.stall``
-  (40 to 199 cycles), and no test puts a double-bit error into a cut word on
-  a key's path.
+  (40 to 199 cycles).
+* The coverage figures were measured before the ``top_deep_*`` tests were
+  added. Two of them build the default configuration, which adds two of the
+  longest Verilator builds to ``make coverage``.
 * The statistics proof is bounded (30 and 24 cycles from reset), and its
   assertions have no simulation run of their own.
 * No top-level test fills the leaf memory to capacity with a 4,096-rule shadow
   tree.
-* Single-bit errors in cut 0 are injected only in the unit tests, because the
-  image builder emits no cut-0 words for the rule sets in use.
 * Counter saturation is reached in the statistics unit tests, not at the top
   level.

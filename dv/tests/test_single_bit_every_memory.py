@@ -2,20 +2,17 @@ from collections import Counter
 
 import pyuvm
 from skmodel import regs, rulegen
-from skmodel.builder import BURST_BYTES, build_tree, image_address
+from skmodel.builder import build_tree
 from skmodel.fields import (
     TARGET_ACTION,
-    TARGET_BEATS,
     TARGET_CUT0,
     TARGET_CUT1,
     TARGET_LEAF,
-    row_bytes,
 )
 from skmodel.geometry import MEMORY_ID_ACTION, MEMORY_ID_LEAF0, memory_id
 from skmodel.walker import walk
-from update_helpers import check_every_latency
+from update_helpers import check_every_latency, write_rows
 
-from env.axi_agents import OKAY
 from env.base_test import SkBaseTest
 from env.clocking import wait_cycles
 from env.control import Control
@@ -28,27 +25,6 @@ TRAFFIC_CYCLES = 3_000
 
 def inject_word(memory):
     return memory | 1 << 31
-
-
-async def write_rows(env, image, rows):
-    """Writes (target, row) rows of an image in bursts of consecutive rows."""
-    run = []
-    for target, row in sorted(rows):
-        address = image_address(target, image.pipeline, image.region, row)
-        if run and (target != run[-1][0] or row != run[-1][1] + 1 or address % BURST_BYTES == 0):
-            await write_run(env, image, run)
-            run = []
-        run.append((target, row))
-    if run:
-        await write_run(env, image, run)
-
-
-async def write_run(env, image, run):
-    target, first = run[0]
-    data = b"".join(row_bytes(image.memory[item], TARGET_BEATS[target]) for item in run)
-    address = image_address(target, image.pipeline, image.region, first)
-    resp = await env.image.write(address, data)
-    assert resp == OKAY, f"image burst at {address:#012x} answered {resp}"
 
 
 def hottest(counts, accept):

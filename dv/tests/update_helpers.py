@@ -2,7 +2,8 @@ import random
 from collections import deque
 
 from skmodel import regs
-from skmodel.fields import Action
+from skmodel.builder import BURST_BYTES, image_address
+from skmodel.fields import TARGET_BEATS, Action, row_bytes
 from skmodel.refmodel import LATENCY
 
 import cocotb
@@ -149,3 +150,24 @@ async def wait_until(dut, condition, limit, text):
     while not condition():
         assert cycle_now() - start < limit, text
         await wait_cycles(dut, 1)
+
+
+async def write_rows(env, image, rows):
+    """Writes (target, row) rows of an image in bursts of consecutive rows."""
+    run = []
+    for target, row in sorted(rows):
+        address = image_address(target, image.pipeline, image.region, row)
+        if run and (target != run[-1][0] or row != run[-1][1] + 1 or address % BURST_BYTES == 0):
+            await write_run(env, image, run)
+            run = []
+        run.append((target, row))
+    if run:
+        await write_run(env, image, run)
+
+
+async def write_run(env, image, run):
+    target, first = run[0]
+    data = b"".join(row_bytes(image.memory[item], TARGET_BEATS[target]) for item in run)
+    address = image_address(target, image.pipeline, image.region, first)
+    resp = await env.image.write(address, data)
+    assert resp == OKAY, f"image burst at {address:#012x} answered {resp}"
