@@ -38,27 +38,60 @@ cd $(BUILD)/$(1) && $(cocotb_env) timeout $(TEST_TIMEOUT) \
 	  if [ -s sim.status ] && ! grep -q '^refused' sim.status; then echo 0; else echo 1; fi > build.rc
 endef
 
-VERILATOR_FLAGS ?= -Wno-fatal --assert -j $(SIM_THREADS)
+VERILATOR_FLAGS ?= -Wno-fatal --assert
 VERILATOR_COVERAGE_FLAGS = $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user)
 
-define cocotb_run_verilator
-cd $(BUILD)/$(1) && timeout $(TEST_TIMEOUT) verilator --cc --exe --build \
+# Tests with the same top, sources and parameters share one Verilator model, built
+# by sim-model-FIRST in $(BUILD)/models/FIRST, where FIRST is the first registered
+# test of that configuration. cocotb picks the test module at run time.
+sim_config = $(subst $(SPACE),:,$(strip $($(1)_TOP) $($(1)_FILES) $($(1)_PARAMS)))
+sim_model = $(firstword $(foreach t,$(TESTS),$(if $($(t)_TOP),$(if $(filter \
+	$(call sim_config,$(1)),$(call sim_config,$(t))),$(t)))))
+sim_model_dir = $(abspath $(BUILD))/models/$(call sim_model,$(1))
+
+sim_prerequisite_poppy =
+sim_prerequisite_verilator = sim-model-$(call sim_model,$(1))
+
+# Only the top's own signals and those listed in VERILATOR_PUBLIC are visible to
+# cocotb, because making every signal public multiplies the size of the model. The
+# C++ is compiled by a recursive make, which takes its jobs from the job slots of
+# a parallel make and SIM_THREADS jobs otherwise.
+VERILATOR_PUBLIC ?= dv/verilator_public.vlt
+VERILATOR_MAKEFLAGS ?=
+
+sim-model-%: $(VENV_STAMP)
+	@rm -rf $(BUILD)/models/$* && mkdir -p $(BUILD)/models/$*
+	@echo "build $* on verilator"
+	@printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $($*_TOP) \
+	  > $(BUILD)/models/$*/top.vlt
+	@cd $(BUILD)/models/$* && { timeout $(TEST_TIMEOUT) verilator --cc --exe \
 	  $(VERILATOR_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
-	  --vpi --public-flat-rw --prefix Vtop -o Vtop -Mdir obj --timescale 1ns/1ps \
-	  --top-module $($(1)_TOP) $(call sim_params,$(1)) \
+	  --vpi top.vlt $(abspath $(VERILATOR_PUBLIC)) --prefix Vtop -o Vtop -Mdir obj --timescale 1ns/1ps \
+	  --top-module $($*_TOP) $(call sim_params,$*) \
 	  -LDFLAGS "-Wl,-rpath,$$($(COCOTB_CONFIG) --lib-dir) -L$$($(COCOTB_CONFIG) --lib-dir) -lcocotbvpi_verilator" \
-	  $(call sim_sources,$($(1)_FILES)) "$$($(COCOTB_CONFIG) --share)/lib/verilator/verilator.cpp" \
-	  > build.log 2>&1; echo $$? > build.rc; \
-	  if [ "$$(cat build.rc)" = 0 ]; then $(cocotb_env) timeout $(TEST_TIMEOUT) obj/Vtop > sim.log 2>&1; \
-	  echo $$? > sim.rc; else echo 1 > sim.rc; fi
+	  $(call sim_sources,$($*_FILES)) "$$($(COCOTB_CONFIG) --share)/lib/verilator/verilator.cpp" \
+	  > build.log 2>&1; echo $$? > build.rc; }
+	@if [ "$$(cat $(BUILD)/models/$*/build.rc 2> /dev/null)" = 0 ]; then cd $(BUILD)/models/$* && { \
+	  timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory -C obj -f Vtop.mk \
+	  $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(SIM_THREADS)) $(VERILATOR_MAKEFLAGS) \
+	  >> build.log 2>&1; echo $$? > build.rc; }; fi
+
+define cocotb_run_verilator
+cd $(BUILD)/$(1) && cp $(call sim_model_dir,$(1))/build.rc build.rc; \
+	  if [ "$$(cat build.rc)" = 0 ]; then $(cocotb_env) timeout $(TEST_TIMEOUT) \
+	  $(call sim_model_dir,$(1))/obj/Vtop > sim.log 2>&1; echo $$? > sim.rc; \
+	  else echo "model $(call sim_model,$(1)) did not build" > sim.log; echo 1 > sim.rc; fi
 endef
+
+# the model a test needs is named once every test is registered
+.SECONDEXPANSION:
 
 # $(eval $(call cocotb_test,NAME)) registers NAME; its NAME_TOP, NAME_MODULE,
 # NAME_FILES, NAME_PARAMS, NAME_PYPATH (and NAME_SEED) may follow in any order
 define cocotb_test
 TESTS += $(1)
 .PHONY: test-$(1)
-test-$(1): $$(VENV_STAMP)
+test-$(1): $$(VENV_STAMP) $$$$(call sim_prerequisite_$$$$(SIM),$(1))
 	@rm -rf $$(BUILD)/$(1) && mkdir -p $$(BUILD)/$(1)
 	@echo "run $(1) on $$(SIM)"
 	@$$(call cocotb_run_$$(SIM),$(1))
