@@ -7,38 +7,33 @@ COVERAGE_TARGET ?= 90
 COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
 COVERAGE_TESTS = $(foreach t,$(TESTS),$(if $($(t)_TOP),$(t)))
 COVERAGE_RUNS = $(COVERAGE_DIR)/runs
-COVERAGE_CACHE = $(shell command -v ccache)
+COVERAGE_TIMEOUT ?= 1800
 
-COVERAGE_TIMEOUT ?= 3600
-
-# builds dominate the run, so the models are compiled at -O1 rather than -Os
+# Each configuration is built once and its tests share the model. The models are
+# compiled without optimization, because compiling the large ones costs far more
+# than the tests lose in speed.
+COVERAGE_MAKEFLAGS ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 COVERAGE_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(COVERAGE_JOBS) \
-	BUILD=$(COVERAGE_RUNS) VENV=$(VENV) SIM=verilator SIM_COVERAGE=1 SIM_THREADS=$(SIM_THREADS) \
-	TEST_TIMEOUT=$(COVERAGE_TIMEOUT) VERILATOR_FLAGS="$(VERILATOR_FLAGS) -MAKEFLAGS OPT_FAST=-O1"
-COVERAGE_ENV = OBJCACHE=$(COVERAGE_CACHE) CCACHE_DIR=$(abspath $(COVERAGE_DIR))/ccache
+	BUILD=$(COVERAGE_RUNS) VENV=$(VENV) SIM=verilator SIM_COVERAGE=1 \
+	TEST_TIMEOUT=$(COVERAGE_TIMEOUT) VERILATOR_MAKEFLAGS='$(COVERAGE_MAKEFLAGS)'
 
-# the first test of each build (top, files, parameters) runs before the others,
-# so that they take its compiled objects from the compiler cache; the large
-# top-level builds are registered last and start first
+# the large top-level configurations are registered last, so their models start first
 coverage_reverse = $(if $(1),$(call coverage_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
-coverage_build = $(subst $(SPACE),:,$(strip $($(1)_TOP) $($(1)_FILES) $($(1)_PARAMS)))
-coverage_first = $(eval COVERAGE_BUILDS :=)$(strip $(foreach t,$(COVERAGE_TESTS),$(if $(filter $(call coverage_build,$(t)),\
-	$(COVERAGE_BUILDS)),,$(eval COVERAGE_BUILDS += $(call coverage_build,$(t)))$(t))))
+coverage_unique = $(if $(1),$(firstword $(1)) $(call coverage_unique,$(filter-out $(firstword $(1)),$(1))))
+COVERAGE_MODELS = $(strip $(call coverage_reverse,$(call coverage_unique,$(foreach t,$(COVERAGE_TESTS),$(call sim_model,$(t))))))
 
 .PHONY: coverage coverage-report
 
-coverage: SIM_THREADS = 1
 coverage: $(VENV_STAMP)
+	@command -v verilator > /dev/null || { echo "coverage: verilator is not on PATH"; exit 1; }
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage is not on PATH"; exit 1; }
 	@test -n "$(COVERAGE_TESTS)" || { echo "coverage: no simulator test is registered"; exit 1; }
 	@rm -rf $(COVERAGE_RUNS) && mkdir -p $(COVERAGE_RUNS)
-	@echo "coverage: $(words $(COVERAGE_TESTS)) tests on Verilator, $(COVERAGE_JOBS) at a time"
+	@echo "coverage: $(words $(COVERAGE_TESTS)) tests on $(words $(COVERAGE_MODELS)) Verilator models, $(COVERAGE_JOBS) jobs"
 	@start=$$(date +%s); \
-	$(COVERAGE_ENV) $(COVERAGE_MAKE) $(addprefix test-,$(call coverage_reverse,$(coverage_first))) \
-	  > $(COVERAGE_DIR)/first.log 2>&1; \
-	$(COVERAGE_ENV) $(COVERAGE_MAKE) $(addprefix test-,$(filter-out $(coverage_first),$(COVERAGE_TESTS))) \
-	  > $(COVERAGE_DIR)/rest.log 2>&1; \
-	echo "coverage: runs took $$(( $$(date +%s) - start )) s"
+	$(COVERAGE_MAKE) $(addprefix sim-model-,$(COVERAGE_MODELS)) \
+	  $(addprefix test-,$(call coverage_reverse,$(COVERAGE_TESTS))) > $(COVERAGE_DIR)/runs.log 2>&1; \
+	echo "coverage: models and runs took $$(( $$(date +%s) - start )) s"
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory coverage-report
 
 # the figures come from passing runs only; a registered test that fails and is

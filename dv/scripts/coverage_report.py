@@ -34,6 +34,9 @@ class Exclusion:
 class Unit:
     lines: dict = field(default_factory=dict)
     branches: dict = field(default_factory=dict)
+    # every point, excluded or not
+    all_lines: dict = field(default_factory=dict)
+    all_branches: dict = field(default_factory=dict)
 
 
 def parse_point(line):
@@ -161,12 +164,14 @@ def collect(data, scope, exclusions):
         covered = set(line_span(fields.get("S", ""))) or {start}
 
         if kind == "branch":
+            key = (start, fields.get("o", ""), fields.get("S", ""))
+            unit.all_branches[key] = unit.all_branches.get(key, 0) + count
             if start in taken:
                 taken[start].used.add((relative, start, fields.get("o", "")))
             else:
-                key = (start, fields.get("o", ""), fields.get("S", ""))
                 unit.branches[key] = unit.branches.get(key, 0) + count
         for line in covered:
+            unit.all_lines[line] = unit.all_lines.get(line, 0) + count
             if line in taken:
                 taken[line].used.add((relative, line))
             else:
@@ -222,6 +227,7 @@ def main():
 
     failed = False
     total = {"line": [0, 0], "branch": [0, 0]}
+    raw = {"line": [0, 0], "branch": [0, 0]}
     uncovered = []
     print(f"{'unit':<22} {'lines':>15} {'branches':>15}")
     for relative in sorted(units):
@@ -232,6 +238,10 @@ def main():
         total["line"][1] += len(unit.lines)
         total["branch"][0] += branch_hit
         total["branch"][1] += len(unit.branches)
+        raw["line"][0] += sum(1 for count in unit.all_lines.values() if count)
+        raw["line"][1] += len(unit.all_lines)
+        raw["branch"][0] += sum(1 for count in unit.all_branches.values() if count)
+        raw["branch"][1] += len(unit.all_branches)
         line_pct = percent(line_hit, len(unit.lines))
         branch_pct = percent(branch_hit, len(unit.branches))
         flag = "  below target" if min(line_pct, branch_pct) < args.target else ""
@@ -245,6 +255,7 @@ def main():
     line_pct = percent(*total["line"])
     branch_pct = percent(*total["branch"])
     print(f"{'overall':<22} {figure(*total['line'])} {figure(*total['branch'])}")
+    print(f"{'without exclusions':<22} {figure(*raw['line'])} {figure(*raw['branch'])}")
 
     print(f"exclusions: {len(exclusions)} entries took out "
           f"{sum(len(exclusion.used) for exclusion in exclusions)} lines and branches")
@@ -262,9 +273,8 @@ def main():
         if not files:
             print("coverage: no test exported its cover points")
             failed = True
+        # every bin of every exported cover point is required
         for name in sorted(bins):
-            if not bins[name]:
-                continue
             missed = [bin_name for bin_name, hits in bins[name].items() if not hits]
             state = f"missed {', '.join(missed)}" if missed else "every bin hit"
             print(f"cover point {name}: {state}")
