@@ -18,12 +18,13 @@ RESET_CYCLES = 8
 IRQ_MASK = regs.INT_IMAGE_ERROR
 # a CSR transfer offered in the first cycle after reset is taken within this many cycles
 CSR_TAKE_LIMIT = 1
+IDLE_CYCLES = 50
 
 
 @pyuvm.test()
 class ResetUnderTraffic(SkBaseTest):
-    """Reset in mid-traffic and in mid-update, each followed by an access on every
-    port in the first cycle after reset ends."""
+    """Reset in mid-traffic, in mid-update and while idle, each followed by an access
+    on every port in the first cycle after reset ends."""
 
     async def body(self):
         self.control = Control(self.env)
@@ -56,12 +57,33 @@ class ResetUnderTraffic(SkBaseTest):
 
         await traffic.stop()
         await self.drain()
+
+        # reset while idle: nothing in flight, queued or being written
+        await wait_cycles(self.dut, IDLE_CYCLES)
+        scoreboard = self.env.scoreboard
+        assert not scoreboard.pending, (
+            f"{len(scoreboard.pending)} keys in flight before the idle reset"
+        )
+        assert all(
+            burst.b_cycle >= 0 or burst.discarded for burst in self.env.image.bursts
+        ), "image burst still open before the idle reset"
+        assert self.dut.res_tvalid.value == 0, "result offered before the idle reset"
+        checked = scoreboard.checked
+        coverage.sample_reset_during("idle")
+        await self.reset_with_access()
+        await self.install()
+        traffic = self.start_traffic(lambda count: self.rng.choices(pool, k=count))
+        await wait_cycles(self.dut, 300)
+        await traffic.stop()
+        await self.drain()
+        assert scoreboard.checked > checked, "no result checked after the idle reset"
+
         coverage.require_bins(
             "sk.reset.first_access",
             ["key", "result", "image_write", "image_read", "csr_write", "csr_read"],
             self.coverage_start,
         )
-        coverage.require_bins("sk.reset.during", ["traffic", "update"], self.coverage_start)
+        coverage.require_bins("sk.reset.during", ["idle", "traffic", "update"], self.coverage_start)
 
     async def install(self):
         bounds = self.control.region_bounds(0, 0, 2)
