@@ -16,3 +16,12 @@ $(addprefix formal-stats-,$(STATS_FORMAL_TASKS)): formal-stats-%:
 	  || { tail -20 $(abspath $(BUILD))/formal/stats_$*.log; exit 1; }
 	@grep -q 'DONE (PASS' $(abspath $(BUILD))/formal/stats_$*.log \
 	  || { echo "formal stats $*: no pass in the log"; exit 1; }
+
+# the forwarding checks as concurrent assertions, driven by random traffic in the simulator
+$(eval $(call cocotb_test,stats_forwarding_random))
+stats_forwarding_random_TOP := sk_stats_fv
+stats_forwarding_random_MODULE := test_stats_forwarding
+stats_forwarding_random_FILES := rtl/sk_pkg.sv rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_1r1w.sv \
+	rtl/sk_macros.f rtl/sk_stats.sv formal/stats/sk_stats_fv.sv
+stats_forwarding_random_PARAMS := RULES=8 PACKET_W=5 BYTE_W=20
+stats_forwarding_random_PYPATH := formal/stats dv/unit/stats

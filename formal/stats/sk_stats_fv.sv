@@ -12,7 +12,15 @@ module sk_stats_fv
     input logic [         15:0] i_length,
     input logic                 i_snap,
     input logic [RULE_ID_W-1:0] i_snap_rule,
-    input logic [RULE_ID_W-1:0] i_watch
+    input logic [RULE_ID_W-1:0] i_watch,
+
+    output logic o_init_done,
+    output logic o_snap_busy,
+    output logic o_snap_valid,
+    output logic [PACKET_W-1:0] o_snap_packets,
+    output logic [BYTE_W-1:0] o_snap_bytes,
+    output logic [1:0] o_snap_flags,
+    output logic o_saturated
 );
 
   localparam int RULE_BITS = $clog2(RULES);
@@ -56,17 +64,47 @@ module sk_stats_fv
       .o_saturated   (saturated)
   );
 
-  // reset first, one watched rule, and the input rules of the unit
+  assign o_init_done = init_done;
+  assign o_snap_busy = snap_busy;
+  assign o_snap_valid = snap_valid;
+  assign o_snap_packets = snap_packets;
+  assign o_snap_bytes = snap_bytes;
+  assign o_snap_flags = snap_flags;
+  assign o_saturated = saturated;
+
+  // one hit added to a counter row {flags, bytes, packets}, saturating each field
+  function automatic logic [COUNTER_W-1:0] add_hit(logic [COUNTER_W-1:0] row, logic [15:0] length);
+    longint packets;
+    longint bytes;
+    logic [FLAGS_W-1:0] flags;
+    packets = longint'(row[PACKET_W-1:0]) + 1;
+    bytes   = longint'(row[PACKET_W+:BYTE_W]) + longint'(length);
+    flags   = row[PACKET_W+BYTE_W+:FLAGS_W];
+    if (packets > PACKET_MAX) begin
+      packets  = PACKET_MAX;
+      flags[0] = 1'b1;
+    end
+    if (bytes > BYTE_MAX) begin
+      bytes = BYTE_MAX;
+      flags[1] = 1'b1;
+    end
+    return {flags, BYTE_W'(bytes), PACKET_W'(packets)};
+  endfunction
+
+  // one watched rule, held from reset on
+  logic [RULE_BITS-1:0] watch;
+
+  assign watch = i_watch[RULE_BITS-1:0];
+
+`ifdef FORMAL
+  // reset first, then the input rules of the unit
   logic started_r = 1'b0;
   logic [RULE_ID_W-1:0] watch_r;
-  logic [RULE_BITS-1:0] watch;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     watch_r   <= i_watch;
   end
-
-  assign watch = i_watch[RULE_BITS-1:0];
 
   always_comb begin
     if (!started_r) assume (!i_rst_n);
@@ -74,6 +112,7 @@ module sk_stats_fv
     if (i_valid) assume (init_done);
     if (i_snap) assume (!snap_busy);
   end
+`endif
 
   // the watched rule in the order operations enter the pipeline
   logic [PACKET_W-1:0] shadow_packets_r;
@@ -88,23 +127,7 @@ module sk_stats_fv
   assign update_watch = u_stats.issue_update && (u_stats.in_rule_r == watch);
   assign snap_watch = u_stats.issue_snap && (u_stats.snap_rule_r == watch);
 
-  always_comb begin
-    longint packets;
-    longint bytes;
-    logic [FLAGS_W-1:0] flags;
-    packets = longint'(shadow_packets_r) + 1;
-    bytes   = longint'(shadow_bytes_r) + longint'(u_stats.in_length_r);
-    flags   = shadow_flags_r;
-    if (packets > PACKET_MAX) begin
-      packets  = PACKET_MAX;
-      flags[0] = 1'b1;
-    end
-    if (bytes > BYTE_MAX) begin
-      bytes = BYTE_MAX;
-      flags[1] = 1'b1;
-    end
-    shadow_next = {flags, BYTE_W'(bytes), PACKET_W'(packets)};
-  end
+  assign shadow_next = add_hit(shadow, u_stats.in_length_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,5 +182,60 @@ module sk_stats_fv
 
   c_saturated_snapshot :
   cover property (@(posedge i_clk) i_rst_n && snapshot_seen && snap_flags == 2'b11);
+
+`ifndef FORMAL
+  // the input rules, and the same checks for every rule at once in implication form
+  a_hit_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> init_done);
+
+  a_snap_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap |-> !snap_busy);
+
+  a_watch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_watch));
+
+  for (genvar rule = 0; rule < RULES; rule++) begin : g_rule
+    logic [COUNTER_W-1:0] rule_shadow_r;
+    logic [COUNTER_W-1:0] rule_expected1_r;
+    logic [COUNTER_W-1:0] rule_expected2_r;
+    logic [COUNTER_W-1:0] rule_snap_value_r;
+    logic rule_update;
+    logic rule_snap;
+    logic rule1_r;
+    logic rule2_r;
+    logic rule_snap_expected_r;
+
+    assign rule_update = u_stats.issue_update && (u_stats.in_rule_r == RULE_BITS'(rule));
+    assign rule_snap   = u_stats.issue_snap && (u_stats.snap_rule_r == RULE_BITS'(rule));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rule_shadow_r <= '0;
+        rule1_r <= 1'b0;
+        rule2_r <= 1'b0;
+        rule_snap_expected_r <= 1'b0;
+      end else begin
+        if (rule_update) rule_shadow_r <= add_hit(rule_shadow_r, u_stats.in_length_r);
+        else if (rule_snap) rule_shadow_r <= '0;
+        rule1_r <= rule_update || rule_snap;
+        rule2_r <= rule1_r;
+        if (rule_snap) rule_snap_expected_r <= 1'b1;
+        else if (i_snap) rule_snap_expected_r <= 1'b0;
+      end
+      rule_expected1_r <= rule_shadow_r;
+      rule_expected2_r <= rule_expected1_r;
+      if (rule_snap) rule_snap_value_r <= rule_shadow_r;
+    end
+
+    a_rule_forward :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rule2_r |-> u_stats.current == rule_expected2_r);
+
+    a_rule_snapshot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rule_snap_expected_r && snap_valid |->
+        {snap_flags, snap_bytes, snap_packets} == rule_snap_value_r);
+  end
+`endif
 
 endmodule
