@@ -38,7 +38,9 @@ cd $(BUILD)/$(1) && $(cocotb_env) timeout $(TEST_TIMEOUT) \
 	  if [ -s sim.status ] && ! grep -q '^refused' sim.status; then echo 0; else echo 1; fi > build.rc
 endef
 
-VERILATOR_FLAGS ?= -Wno-fatal --assert
+# the scheduling functions are split, because the C++ compiler spends minutes on
+# each of the large ones
+VERILATOR_FLAGS ?= -Wno-fatal --assert --output-split-cfuncs 1000
 VERILATOR_COVERAGE_FLAGS = $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user)
 
 # Tests with the same top, sources and parameters share one Verilator model, built
