@@ -11,8 +11,10 @@ COVERAGE_TIMEOUT ?= 1800
 
 # Each configuration is built once and its tests share the model. The models are
 # compiled without optimization, because compiling the large ones costs far more
-# than the tests lose in speed.
-COVERAGE_MAKEFLAGS ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# than the tests lose in speed, and through ccache where it is installed, so the
+# simulator's runtime is compiled once rather than for every model.
+COVERAGE_CACHE = $(shell command -v ccache)
+COVERAGE_MAKEFLAGS ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(if $(COVERAGE_CACHE),OBJCACHE=$(COVERAGE_CACHE))
 COVERAGE_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(COVERAGE_JOBS) \
 	BUILD=$(COVERAGE_RUNS) VENV=$(VENV) SIM=verilator SIM_COVERAGE=1 \
 	TEST_TIMEOUT=$(COVERAGE_TIMEOUT) VERILATOR_MAKEFLAGS='$(COVERAGE_MAKEFLAGS)'
@@ -28,10 +30,10 @@ coverage: $(VENV_STAMP)
 	@command -v verilator > /dev/null || { echo "coverage: verilator is not on PATH"; exit 1; }
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage is not on PATH"; exit 1; }
 	@test -n "$(COVERAGE_TESTS)" || { echo "coverage: no simulator test is registered"; exit 1; }
-	@rm -rf $(COVERAGE_RUNS) && mkdir -p $(COVERAGE_RUNS)
+	@rm -rf $(COVERAGE_RUNS) $(COVERAGE_DIR)/ccache && mkdir -p $(COVERAGE_RUNS)
 	@echo "coverage: $(words $(COVERAGE_TESTS)) tests on $(words $(COVERAGE_MODELS)) Verilator models, $(COVERAGE_JOBS) jobs"
 	@start=$$(date +%s); \
-	$(COVERAGE_MAKE) $(addprefix sim-model-,$(COVERAGE_MODELS)) \
+	CCACHE_DIR=$(abspath $(COVERAGE_DIR))/ccache $(COVERAGE_MAKE) $(addprefix sim-model-,$(COVERAGE_MODELS)) \
 	  $(addprefix test-,$(call coverage_reverse,$(COVERAGE_TESTS))) > $(COVERAGE_DIR)/runs.log 2>&1; \
 	echo "coverage: models and runs took $$(( $$(date +%s) - start )) s"
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory coverage-report
