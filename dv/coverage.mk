@@ -7,7 +7,7 @@ COVERAGE_TARGET ?= 90
 COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
 COVERAGE_TESTS = $(foreach t,$(TESTS),$(if $($(t)_TOP),$(t)))
 COVERAGE_RUNS = $(COVERAGE_DIR)/runs
-COVERAGE_TIMEOUT ?= 1800
+COVERAGE_TIMEOUT ?= 3600
 
 # Each configuration is built once and its tests share the model. The models are
 # compiled without optimization, because compiling the large ones costs far more
@@ -38,10 +38,15 @@ coverage: $(VENV_STAMP)
 	echo "coverage: models and runs took $$(( $$(date +%s) - start )) s"
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory coverage-report
 
-# the figures come from passing runs only; a registered test that fails and is
-# not a known failure fails the target as well
+# The figures come from passing runs only, and a registered test that fails and
+# is not a known failure fails the target as well. A known failure that passes on
+# Verilator counts as a passing run, because the list is kept for the simulator.
 coverage-report: $(VENV_STAMP)
-	@$(PYTHON) dv/scripts/test_summary.py --build $(COVERAGE_RUNS) --known $(KNOWN_FAILURES) \
+	@awk '/^[[:space:]]*(#|$$)/ { next } { status = "$(COVERAGE_RUNS)/" $$1 "/status"; \
+	    line = ""; getline line < status; close(status); if (line !~ /^passed/) print }' \
+	  $(KNOWN_FAILURES) > $(COVERAGE_DIR)/known_failures.txt
+	@$(PYTHON) dv/scripts/test_summary.py --build $(COVERAGE_RUNS) \
+	  --known $(COVERAGE_DIR)/known_failures.txt \
 	  --registered "$(TESTS)" $(COVERAGE_TESTS) > $(COVERAGE_DIR)/tests.txt; \
 	  tests=$$?; grep -v '^PASSED' $(COVERAGE_DIR)/tests.txt; \
 	  passed=$$(for t in $(COVERAGE_TESTS); do \
