@@ -170,6 +170,10 @@ unit. Names are as registered with make.
      - Root, key line, region table, commit engine
      - The reclaim proof's harness under random traffic (see `Formal
        proofs`_).
+   * - ``stats_forwarding_random``
+     - Statistics
+     - The statistics proof's harness under random traffic (see `Formal
+       proofs`_).
 
 Top-level tests
 ---------------
@@ -230,11 +234,15 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
      - A commit in the cycle of a key of its profile, fully wildcarded rules,
        keys equal to split thresholds and at ports 0 and 65535.
    * - ``top_backpressure``
-     - A long result stall at full load, then release, with the latency
-       rule above.
+     - A 400-cycle result stall at full load, then release, with the latency
+       rule above. Then a 120-cycle stall with keys in flight, in which the
+       key port must be low from one latency after the stall starts to its
+       end and every key accepted before the release must have its result
+       within 2 L cycles of it.
    * - ``top_reset``
-     - Reset in mid-traffic and mid-update, then an access on every port in
-       the first cycle after reset.
+     - Reset in mid-traffic, in mid-update and while idle, each followed by
+       an access on every port in the first cycle after reset. After the
+       idle reset a tree is loaded again and keys are checked.
    * - ``top_random_init``
      - ``top_lookup_ipv4`` started from a random state of every flop.
    * - ``top_ecc_hot_row``
@@ -252,8 +260,8 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
        every key that reads it, counted and named in ``CORR_LAST`` (1,024
        rules).
    * - ``top_scrub_rewrite_race``
-     - An image row that lands on a row around the scrubber's rewrite of it
-       stays (1,024 rules).
+     - An image row that lands on a row between the rewrite's read of it and
+       the rewrite's write stays, and the rewrite is dropped (1,024 rules).
    * - ``top_stats_saturation_race``
      - Long frames hit one rule in every admitted cycle while snapshots of it
        are taken, and the snapshots add up to the model's hits and bytes.
@@ -265,6 +273,26 @@ tree and the spill bank, rewrites one tree under full load and runs keys
 against random back-pressure. Two more points check the statistics counters at
 the edges of the rule ID space. The sweep stops at 8,192 rules, and
 ``top_rewrite_target`` and ``stats_full`` run at 32,768.
+
+``top_scrub_rewrite_race`` builds its race from the maintenance port of each
+raced memory, which the test reads through the hierarchy (``tree_mnt_req``,
+``scrub_req`` and their responses in ``sk_acl_top``). Scrubbing is stopped,
+a zero row with one flipped bit is written to a row of a FREE region, and the
+image row for it is started with its last W beat held. Scrubbing is then
+enabled. The scrubber's read that finds the error is the first scrub read
+granted on the row, and the rewrite's own read of the row is the second. The
+last beat is released in the cycle that the second read is granted, so the
+image row lands before the rewrite can be granted. The test fails unless the
+port shows, in this order, the zero row, the two scrub reads and the image
+row, and no scrub write of the row up to 200 cycles after the image row. It
+does this for a split node, a leaf slot and an action row, with keys at full
+load, then commits the new tree and checks keys that read the raced rows.
+These checks pass, but on the simulator the run fails on the ECC memory's
+assertion ``a_mnt_held``, because the data field of a scrub read that waits
+for its slot, which carries the rewrite engine's row register, changes from
+unknown to zero when the engine takes in the row it has read. The test is
+listed in ``dv/known_failures.txt``, and it passes on Verilator, where the
+register starts at zero.
 
 Cover points
 ------------
@@ -413,6 +441,22 @@ cannot yet see followed by a snapshot of the same rule. A cover task (depth
 40) shows that a snapshot after a burst of forwarded hits and a saturated
 snapshot are both reached.
 
+The same assertions run in the simulator as ``stats_forwarding_random``,
+together with a copy of the shadow counter and both checks for every rule at
+once, written with ``disable iff`` and implication, and assertions on the two
+input rules of the proof (hits only after initialization, snapshots only when
+none is busy). The harness is built with 8 rules and counters of 5 and 20 bits.
+The test drives 7,200 cycles of hits on three hot rules and on the others,
+with rule IDs at and above ``RULES``, frame lengths from 0 to 65,535 and
+snapshot commands. Hits come in 90 %, 40 % and then all of the seven cycles
+in eight that can carry a result, with one reset in traffic, and the test ends
+with a snapshot of every rule with no traffic. The statistics
+unit tests' model, written from the interface specification, checks every
+snapshot and that the final ones empty every counter. The test fails unless
+it sees at least 100 hits at each forwarding distance of 1, 2 and 3 cycles,
+100 snapshots, 20 of the watched rule, 10 whose window split the hits around
+it and 5 saturated snapshots.
+
 Mutation testing
 ----------------
 
@@ -424,16 +468,18 @@ Coverage
 --------
 
 ``make coverage`` runs every registered simulator test on Verilator with line
-and branch coverage (``SIM=verilator SIM_COVERAGE=1``), four at a time, in
-``build/coverage/runs``. The first test of each build runs before the others
-so that they take its compiled objects from ccache when it is installed. The
-data of the passing runs is merged with ``verilator_coverage`` and reported
-per unit (one file of ``rtl/``) and overall by ``dv/scripts/coverage_report.py``,
-which also sums the exported cover points. The target fails when line or
-branch coverage of ``rtl/*.sv`` is below 90 %, when a cover point has a bin that
-no test hit, when an exclusion matches nothing, or when a registered test
-fails that is not a known failure. Every uncovered point is listed in
-``build/coverage/uncovered.txt``.
+and branch coverage (``SIM=verilator SIM_COVERAGE=1``) in
+``build/coverage/runs``, with ``COVERAGE_JOBS`` jobs (default 4). Tests with
+the same top, files and parameters share one model, so the 87 tests need 60
+builds, and the models are compiled without optimization. The data of the
+passing runs is merged with ``verilator_coverage`` and reported per unit (one
+file of ``rtl/``), overall, and overall without the exclusions by
+``dv/scripts/coverage_report.py``, which also sums the exported cover points.
+The target fails when line or branch coverage of ``rtl/*.sv`` is below 90 %,
+when any bin of any exported cover point was hit by no test, when an exclusion
+matches nothing, or when a registered test fails that is not a known failure.
+A known failure that passes on Verilator counts as a passing run.
+Every uncovered point is listed in ``build/coverage/uncovered.txt``.
 
 A line counts as covered when a block that contains it ran. Branches are the
 two arms of every ``if`` and of every conditional operator. The macro models
@@ -447,10 +493,14 @@ at six widths) rather than by these figures. Constant functions are evaluated
 at elaboration and never run in simulation, and the code inside
 ```ifndef SYNTHESIS`` guards serves the assertions. Both are excluded.
 
-The figures below were measured with ``make coverage`` over the 86 registered
-simulator tests, all of which passed. The run took 84 minutes with four jobs,
-nearly all of it in the Verilator builds, of which the two largest (four tree
-pipelines at 8,192 and 32,768 rules) took 45 and 48 minutes each.
+The figures below are from the last complete run of ``make coverage``, over
+the 86 simulator tests registered then, all of which passed. It built the
+design once for every test, with every signal public and at ``-O1``, and took
+84 minutes with four jobs, nearly all of it in the Verilator builds. No run
+with shared models has been completed yet, so the figures do not include
+``stats_forwarding_random``, the idle reset of ``top_reset``, the 120-cycle
+stall of ``top_backpressure`` or the constructed race of
+``top_scrub_rewrite_race``.
 
 .. list-table::
    :header-rows: 1
@@ -486,19 +536,19 @@ Every unit reaches 100 % except at these points:
    * - ``sk_scrub``, the default arm of the engine state (2 lines)
      - The state register holds one of its five named states from reset on.
 
-Two cover-point bins were hit by no test, so the target fails:
-``sk.reset.during`` (a reset while idle) and ``sk.result.stall`` (a result
-stall of 40 to 199 cycles).
+In that run two cover-point bins were hit by no test: ``sk.reset.during``
+(a reset while idle) and ``sk.result.stall`` (a result stall of 40 to 199
+cycles). ``top_reset`` and ``top_backpressure`` now fail unless they hit
+them, and both pass on the simulator and on Verilator.
 
 Not covered yet
 ---------------
 
-* ``make coverage`` takes 84 minutes, so it runs outside CI.
-* No test reaches the bins ``sk.reset.during`` (idle) and ``sk.result.stall``
-  (40 to 199 cycles), and no test puts a double-bit error into a cut word on
-  a key's path.
-* The statistics proof is bounded (30 and 24 cycles from reset), and its
-  assertions have no simulation run of their own.
+* No test puts a double-bit error into a cut word on a key's path.
+* ``make coverage`` has not been run to its end since its tests share one
+  model per configuration, and CI with it is estimated at about 45 minutes,
+  past its 30-minute aim (``tools/README.rst``).
+* The statistics proof is bounded (30 and 24 cycles from reset).
 * No top-level test fills the leaf memory to capacity with a 4,096-rule shadow
   tree.
 * Single-bit errors in cut 0 are injected only in the unit tests, because the
