@@ -9,12 +9,13 @@ COVERAGE_TESTS = $(foreach t,$(TESTS),$(if $($(t)_TOP),$(t)))
 COVERAGE_RUNS = $(COVERAGE_DIR)/runs
 COVERAGE_TIMEOUT ?= 3600
 
-# Each configuration is built once and its tests share the model. The models are
-# compiled without optimization, because compiling the large ones costs far more
-# than the tests lose in speed, and through ccache where it is installed, so the
-# simulator's runtime is compiled once rather than for every model.
+# Each configuration is built once and its tests share the model. The code that
+# runs every cycle is compiled at -O1 and the initialization code without
+# optimization, because the top-level tests ran 12 times slower at -O0 while -O1
+# cost about a quarter more to compile. ccache, where it is installed, compiles
+# the simulator's runtime once rather than for every model.
 COVERAGE_CACHE = $(shell command -v ccache)
-COVERAGE_MAKEFLAGS ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(if $(COVERAGE_CACHE),OBJCACHE=$(COVERAGE_CACHE))
+COVERAGE_MAKEFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(if $(COVERAGE_CACHE),OBJCACHE=$(COVERAGE_CACHE))
 COVERAGE_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(COVERAGE_JOBS) \
 	BUILD=$(COVERAGE_RUNS) VENV=$(VENV) SIM=verilator SIM_COVERAGE=1 \
 	TEST_TIMEOUT=$(COVERAGE_TIMEOUT) VERILATOR_MAKEFLAGS='$(COVERAGE_MAKEFLAGS)'
