@@ -471,7 +471,7 @@ Coverage
 and branch coverage (``SIM=verilator SIM_COVERAGE=1``) in
 ``build/coverage/runs``, with ``COVERAGE_JOBS`` jobs (default 4). Tests with
 the same top, files and parameters share one model, so the 87 tests need 60
-builds, and the models are compiled without optimization. The data of the
+builds. The data of the
 passing runs is merged with ``verilator_coverage`` and reported per unit (one
 file of ``rtl/``), overall, and overall without the exclusions by
 ``dv/scripts/coverage_report.py``, which also sums the exported cover points.
@@ -546,8 +546,8 @@ Not covered yet
 
 * No test puts a double-bit error into a cut word on a key's path.
 * ``make coverage`` has not been run to its end since its tests share one
-  model per configuration, and CI with it is estimated at about 45 minutes,
-  past its 30-minute aim (``tools/README.rst``).
+  model per configuration, and CI with it is estimated at 30 to 35 minutes,
+  against its 30-minute aim (``tools/README.rst``).
 * The statistics proof is bounded (30 and 24 cycles from reset).
 * No top-level test fills the leaf memory to capacity with a 4,096-rule shadow
   tree.
