@@ -344,12 +344,9 @@ port shows, in this order, the zero row, the two scrub reads and the image
 row, and no scrub write of the row up to 200 cycles after the image row. It
 does this for a split node, a leaf slot and an action row, with keys at full
 load, then commits the new tree and checks keys that read the raced rows.
-These checks pass, but on the simulator the run fails on the ECC memory's
-assertion ``a_mnt_held``, because the data field of a scrub read that waits
-for its slot, which carries the rewrite engine's row register, changes from
-unknown to zero when the engine takes in the row it has read. The test is
-listed in ``dv/known_failures.txt``, and it passes on Verilator, where the
-register starts at zero.
+The data field of a waiting scrub read carries the rewrite engine's row
+register and may change while the read waits, so the ECC memory's assertion
+that a waiting request is held unchanged compares the data of writes only.
 
 Cover points
 ------------
