@@ -113,7 +113,10 @@ AXI4-Stream protocol specifications.
    * - ``i_img_ar*``, ``o_img_r*`` and ready/valid
      - slave
      - data 128, address 40, ID 4
-     - Image port read channels. Every read beat is answered with SLVERR.
+     - Image port read channels: ``arid``, ``araddr``, ``arlen``,
+       ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``,
+       ``arqos``, ``rid``, ``rdata``, ``rresp``, ``rlast``. Only ``arid``
+       and ``arlen`` are used. Every read beat is answered with SLVERR.
    * - ``i_csr_*``, ``o_csr_*``
      - slave
      - data 32, address 16
@@ -607,8 +610,9 @@ written into its memory. Responses leave in the order of the address
 handshakes, with the burst's ID. Several bursts can be outstanding. While an
 address is held, no later address is taken.
 
-Every read burst is answered with ``awlen + 1`` beats of SLVERR, data zero,
-RLAST on the last beat, and the burst's ID.
+Every read burst is answered with ``arlen + 1`` beats of SLVERR, data zero,
+RLAST on the last beat, and the burst's ID. One read burst is answered at a
+time, and ARREADY is low until its last beat has been taken.
 
 Every burst answered with DECERR or SLVERR, including one that ends with
 SLVERR because of a strobe fault, increments the image error counter and sets
@@ -667,7 +671,8 @@ and the profile's staged default action current, all at once.
 
 A commit is a write to ``COMMIT``. Its B response comes within 8 cycles of the
 write's handshake. The cycle in which B is first offered (``o_csr_bvalid``
-rises) is the commit point, T.
+rises) is the commit point, T. The commit is evaluated in cycle T - 1, against
+the region states and the accepted rows of that cycle.
 
 * Every key of the profile accepted in cycle T or later sees the new version.
   Every key accepted before T sees the old one. This holds for keys accepted
@@ -757,7 +762,9 @@ Control registers
 -----------------
 
 The control port is an AXI4-Lite slave with 32-bit registers at 16-bit byte
-addresses. It accepts one write per cycle and executes writes in order.
+addresses. It accepts one write per cycle and executes writes in order. The
+address and data of a write are taken in the same cycle, so AWREADY and WREADY
+are high together and only while AWVALID and WVALID are both high.
 Address bits 1:0 are ignored. A write to an unmapped address, or a read of
 one, gets DECERR with read data zero. A write whose ``wstrb`` is not ``0xF``
 to a mapped address is refused with SLVERR. A write to a read-only register,
@@ -800,8 +807,10 @@ ARREADY is low while two are waiting for their R handshake.
    * - 0x0010
      - ``STATUS``
      - RO
-     - 0
-     - [0] ``INIT_DONE``, [1] ``UPDATE_IDLE`` (no image burst in progress).
+     - 0x00000002
+     - [0] ``INIT_DONE``, [1] ``UPDATE_IDLE`` (no image write burst is
+       being checked, written or answered, and no read burst is being
+       answered).
    * - 0x0020
      - ``INT_STATUS``
      - W1C
@@ -904,7 +913,8 @@ ARREADY is low while two are waiting for their R handshake.
      - ``COUNTER[n]``
      - RO
      - 0
-     - 32-bit wrapping event counters, listed below.
+     - 32-bit wrapping event counters, listed below, for n from 0 to 10.
+       Offsets 0x022C to 0x023C are unmapped.
    * - 0x0300
      - ``SCRUB_CONTROL``
      - RW
@@ -1079,11 +1089,30 @@ Each rule ID has a 32-bit packet counter and a 40-bit byte counter. A rule ID
 at or above ``RULES`` counts in the counters of ``rule_id mod RULES``. Every
 result with ``hit`` adds one packet and the key's ``frame_length`` bytes to the
 winning rule's counters. A counter that would pass its maximum stays at the
-maximum and sets its saturation flag, which raises
-``INT_STATUS.STATS_SATURATED``. ``STATS_CMD`` takes a snapshot of one rule's
-counters and flags and clears them in one step, so every hit is counted in
-exactly one snapshot. The snapshot registers hold the values until the next
-command. ``STATS_STATUS.busy`` is set until the snapshot is held.
+maximum and sets its saturation flag. A flag that goes from clear to set raises
+``INT_STATUS.STATS_SATURATED``, and a hit on a counter whose flag is already
+set raises nothing. ``STATS_CMD`` takes a snapshot of one rule's counters and
+flags and clears them in one step, so every hit is counted in exactly one
+snapshot. ``STATS_STATUS.busy`` is set until the snapshot is held. The
+snapshot registers keep their values until the next command's snapshot is
+taken, and ``STATS_STATUS`` [1] is clear from that command's start until then.
+
+The counters of rule ``r`` are row ``r`` of the statistics memory, a 1R1W RAM
+of ``RULES`` rows of 74 bits that the initialization sweep clears. A row holds:
+
+.. list-table:: Statistics memory row
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Packet counter
+   * - 71:32
+     - Byte counter
+   * - 72
+     - Packet counter saturated
+   * - 73
+     - Byte counter saturated
 
 A ``STATS_CMD`` written while an earlier snapshot is still busy is held by the
 control port. Its B, and every later write, wait until the earlier snapshot is
@@ -1134,14 +1163,16 @@ Concurrent requests
        only if one of its rows is still unwritten when the commit is
        evaluated.
    * - A held image write and the drain of its region
-     - The write is checked again in the cycle after the region becomes FREE
-       and is accepted if it passes.
+     - The address is checked again from the first cycle in which the region
+       reads FREE, and its handshake comes one cycle later at the earliest.
+       It is accepted if it passes.
    * - An image write to a region retired by a commit, in the cycle after the
        commit point or later
      - Held, as for any DRAINING region. This holds from the commit point's
        own cycle on.
-   * - A held image write and a commit naming its region, in the cycle in
-       which the region turns FREE
+   * - A held image write and a commit naming its region, evaluated in any
+       cycle from the first in which the region reads FREE up to the write's
+       address handshake
      - The write is accepted and the commit is refused with ROWS_PENDING.
    * - A scrub rewrite and an image row on the same row
      - The image row wins. A rewrite whose read came before the image row is
@@ -1159,6 +1190,9 @@ Concurrent requests
        offered. It acts on the next version.
    * - A ``FAIL_ACTION`` write and a key in the same cycle as its B
      - The key uses the new fail action.
+   * - A write of 1 to an ``INT_STATUS`` bit and an event that sets the same
+       bit, in the cycle of the write's address handshake
+     - The bit stays set.
 
 Reset
 -----
@@ -1175,6 +1209,7 @@ After reset the block writes every row of every memory with zero (valid check
 bits, no valid leaf slot) and clears every statistics counter. This
 initialization takes one cycle per row of the deepest memory. The key port and
 the image port accept nothing until it ends, which is shown by
-``STATUS.INIT_DONE``. The control port's ready outputs are high in the
-first cycle after reset, so an access presented then is taken in that cycle. A key accepted right after initialization, with no commit yet,
-gets the reset default action with ``hit`` clear.
+``STATUS.INIT_DONE``. The control port takes a write or a read presented in
+the first cycle after reset in that cycle. A key accepted right after
+initialization, with no commit yet, gets the reset default action with ``hit``
+clear.
