@@ -36,12 +36,21 @@ Units
    * - ``sk_resq``
      - 40-entry result queue with its output register.
    * - ``sk_update``
-     - Image port, row assembly, region table, bounds checks, commits, epoch
-       reclaim and the maintenance arbiters.
+     - Image port and burst checks (``sk_img_write``), write data and row
+       assembly (``sk_img_data``), region table, bounds checks and epoch
+       reclaim (``sk_region_table``), commits (``sk_commit``) and the
+       maintenance arbiters (``sk_mnt_arb``).
    * - ``sk_csr``
      - AXI4-Lite slave and registers, with the write channel and decode in
        ``sk_csr_write``, the read channel and register mux in
        ``sk_csr_read`` and the event counters in ``sk_csr_counters``.
+   * - ``sk_ecc``
+     - Error injection control, the scrubber and rewrite engine
+       (``sk_scrub``), error report arbitration, ``CORR_LAST`` and the
+       uncorrectable-error log (``sk_ecc_log``).
+   * - ``sk_stats``
+     - Per-rule packet and byte counters with read-modify-write
+       forwarding, saturation and snapshot-and-clear.
    * - ``sk_ecc_mem``
      - One ECC-protected memory: RAM wrapper, SECDED encoder and decoder,
        key port, maintenance port, error injection, initialization sweep.
@@ -120,15 +129,60 @@ empty in the cycle after a grant, so a memory grants at most every other
 cycle. Free slots at full load are eight cycles apart, so this costs no slot
 there.
 
-The maintenance port of each memory is driven by ``sk_update``. It keeps a
-short queue of assembled image rows per memory and serves them ahead of scrub
-reads and rewrites. A request is held until granted. At full admitted load
-every memory has at least one free cycle in every eight.
+The maintenance port of each memory is driven by ``sk_update``. It holds one
+image row per memory, assembled in place from the beats, and presents it ahead
+of scrub reads and rewrites. A scrub request that the memory has already seen
+keeps the port until it is granted, because the memory's request stage must
+match the request shown to it. A request is held until granted. At full
+admitted load every memory has at least one free cycle in every eight.
 
 Arrays of at most 4,096 bits are built from flops. Larger ones are tiled onto
 the ASAP7 one-port ``fakeram7`` macros (rule memories) and the 1R1W
-``fakeregfile`` macros (statistics). Tiling is chosen in the wrappers from the
-depth and width.
+``fakeregfile`` macros (statistics). The wrappers choose the macro shape with
+the fewest tiles and, among those, the fewest macro bits. Each tile row has its
+own enable. The default configuration is tiled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Instances
+     - Rows x bits
+     - Macro
+     - Tile rows x columns
+   * - Cut 0
+     - 4
+     - 8,192 x 53
+     - ``fakeram7_2048x39``
+     - 4 x 2
+   * - Cut 1
+     - 4
+     - 16,384 x 53
+     - ``fakeram7_2048x39``
+     - 8 x 2
+   * - Split 0 to 5
+     - 24
+     - 1,024 x 493
+     - ``fakeram7_256x256``
+     - 4 x 2
+   * - Leaf column
+     - 32
+     - 2,048 x 510
+     - ``fakeram7_2048x39``
+     - 1 x 14
+   * - Action
+     - 1
+     - 16,384 x 144
+     - ``fakeram7_2048x39``
+     - 8 x 4
+   * - Statistics
+     - 1
+     - 32,768 x 74
+     - ``fakeregfile_128x64``
+     - 256 x 2
+
+That is 1,280 macros. The widths are the stored codewords (an action row holds
+four), and the depths follow the formulas of the interface specification.
 
 Update engine
 -------------
