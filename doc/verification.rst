@@ -41,8 +41,9 @@ environment lives in ``dv/env`` and is built from plain pyuvm components.
    * - Scoreboard
      - Pairs results with keys and checks them (below).
    * - Watchdog
-     - Ends a test that runs past 200,000 cycles or sees no result for 4,096
-       cycles while keys are in flight.
+     - Ends a test that runs past 200,000 cycles, or past the longer limit
+       that the test sets, or sees no result for 4,096 cycles while keys are
+       in flight.
    * - First access
      - Drives one control write and read at the pins in the first cycle after
        reset.
@@ -66,6 +67,8 @@ Scoreboard checks
      - A result that arrives with no accepted key waiting is an error.
    * - Loss
      - A key still waiting for its result at the end of the test is an error.
+       Keys in flight at a reset are dropped from the check, because the
+       reset discards them.
    * - Latency
      - A key whose result found the port ready in every cycle from its
        acceptance on leaves exactly L = 38 cycles after its handshake. Any
@@ -123,7 +126,7 @@ unit. Names are as registered with make.
      - Initialization sweep, error injection, key reads racing maintenance
        reads and writes, reset.
    * - ``fifo_*``, ``skid``
-     - Result queue FIFO, skid buffer
+     - ``sk_fifo`` (the uncorrectable-error log), ``sk_skid``
      - Random traffic against a queue, full rate and back-pressure.
    * - ``front``, ``front_wide``, ``front_single``
      - Ingress, root, key line, merge, result queue
@@ -232,7 +235,7 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
        commits (64 entries for ownership).
    * - ``top_corner_cases``
      - A commit in the cycle of a key of its profile, fully wildcarded rules,
-       keys equal to split thresholds and at ports 0 and 65535.
+       keys equal to split thresholds and at ports 0 and 65535 (2 trees).
    * - ``top_backpressure``
      - A long result stall at full load, then release, with the latency
        rule above.
@@ -282,11 +285,11 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
 
 A packet counter cannot reach 2^32 hits in simulation, so
 ``top_stats_saturation`` writes rows of the statistics RAM directly through the
-tile models of its RAM wrapper and gives the model the same values. The
-interface specification does not give the bit positions of the counters in a
-row, so the test finds them first. It sends a few hits to one rule, reads that
-rule's row and requires exactly one placement of the model's packet and byte
-counts that accounts for every bit of the row. A preloaded row bypasses the
+tile models of its RAM wrapper and gives the model the same values. The test
+does not take the counter positions from the statistics row layout of the
+interface specification but finds them first. It sends a few hits to one rule,
+reads that rule's row and requires exactly one placement of the model's packet
+and byte counts that accounts for every bit of the row. A preloaded row bypasses the
 shadow counts behind two assertions of the statistics unit,
 ``a_forward_current`` and ``a_snapshot_counts``, so the harness turns those two
 off when its parameter ``STATS_BACKDOOR`` is set, which only this test does.
@@ -482,8 +485,13 @@ at six widths) rather than by these figures. Constant functions are evaluated
 at elaboration and never run in simulation, and the code inside
 ```ifndef SYNTHESIS`` guards serves the assertions. Both are excluded.
 
-The figures below were measured with ``make coverage`` over the 86 registered
-simulator tests, all of which passed. The run took 84 minutes with four jobs,
+The figures below were measured with ``make coverage`` over the 86 simulator
+tests then registered, all of which passed. That run predates the split of the
+control registers into ``sk_csr_write`` and ``sk_csr_read``, the
+``sk_img_data`` unit, the registered maintenance request stage of
+``sk_ecc_mem`` and six tests (``update_races_small``, ``update_races_wide``,
+``update_held_release``, ``top_full_capacity``, ``top_reset_scrub_stats`` and
+``top_stats_saturation``), and ``make coverage`` has not been run again since. The run took 84 minutes with four jobs,
 nearly all of it in the Verilator builds, of which the two largest (four tree
 pipelines at 8,192 and 32,768 rules) took 45 and 48 minutes each.
 
@@ -515,7 +523,8 @@ Every unit reaches 100 % except at these points:
      - Why it is not reached
    * - ``sk_cut``, the uncorrectable-error arm of the decode stage (4 lines)
      - No test puts a double-bit error into a cut word on a key's path.
-   * - ``sk_csr_read``, the else branch for a register without a read arm
+   * - ``sk_csr`` (the read mux, now in ``sk_csr_read``), the else branch
+       for a register without a read arm
      - Every register that can be read has its own arm, so only write-only
        registers reach the default.
    * - ``sk_scrub``, the default arm of the engine state (2 lines)
@@ -528,7 +537,8 @@ stall of 40 to 199 cycles).
 Not covered yet
 ---------------
 
-* ``make coverage`` takes 84 minutes, so it runs outside CI.
+* ``make coverage`` takes 84 minutes, so it runs outside CI, and it has not
+  been run on the current RTL or with the six newest tests.
 * No test reaches the bins ``sk.reset.during`` (idle) and ``sk.result.stall``
   (40 to 199 cycles), and no test puts a double-bit error into a cut word on
   a key's path.
