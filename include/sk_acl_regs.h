@@ -39,6 +39,15 @@
 
 #define SK_ACL_ID_VALUE              0x534B0100u
 
+/* configuration fields */
+#define SK_ACL_CONFIG0_PROFILES(v)   ((v) & 0xFFu)
+#define SK_ACL_CONFIG0_TREES(v)      (((v) >> 8) & 0xFu)
+#define SK_ACL_CONFIG0_LEAF_SIZE(v)  (((v) >> 12) & 0xFu)
+#define SK_ACL_CONFIG0_SPILL(v)      (((v) >> 16) & 0xFFu)
+#define SK_ACL_CONFIG0_LATENCY(v)    (((v) >> 24) & 0xFFu)
+#define SK_ACL_CONFIG1_RULES(v)      ((v) & 0x1FFFFu)
+#define SK_ACL_CONFIG1_REGIONS(v)    (((v) >> 17) & 0xFFu)
+
 /* status and interrupt bits */
 #define SK_ACL_STATUS_INIT_DONE      (1u << 0)
 #define SK_ACL_STATUS_UPDATE_IDLE    (1u << 1)
@@ -57,6 +66,18 @@
 #define SK_ACL_COMMIT_ROWS_PENDING   3u
 #define SK_ACL_COMMIT_BAD_PROFILE    4u
 #define SK_ACL_COMMIT_BAD_MASK       5u
+#define SK_ACL_COMMIT_STATUS_CODE(v)    ((v) & 0xFu)
+#define SK_ACL_COMMIT_STATUS_REFUSED(v) (((v) >> 16) & 0xFFFFu)
+
+/* action word, for FAIL_ACTION and DEFAULT_ACTION */
+#define SK_ACL_VERDICT_DROP          0u
+#define SK_ACL_VERDICT_PERMIT        1u
+#define SK_ACL_VERDICT_QUEUE         2u
+#define SK_ACL_VERDICT_SOFTWARE      3u
+#define SK_ACL_ACTION_WORD(verdict, queue, mirror, rate_class, flow_mark) \
+  (((verdict) & 0x3u) | (((queue) & 0x3Fu) << 2) | (((mirror) & 1u) << 8) | \
+   (((rate_class) & 0xFu) << 9) | (((flow_mark) & 0xFFFFu) << 13))
+#define SK_ACL_ACTION_RESET          0x00000003u
 
 /* descriptor write, region select and spill commands */
 #define SK_ACL_DESC_WRITE_WORD(profile, tree) \
@@ -67,6 +88,18 @@
   (((first) & 0xFFFFu) | (((last) & 0xFFFFu) << 16))
 #define SK_ACL_SPILL_LOAD_WORD(entry, owner) \
   (((entry) & 0x3Fu) | (((owner) & 0x3Fu) << 8))
+#define SK_ACL_SPILL_DISARM_WORD(entry) ((entry) & 0x3Fu)
+
+/* region and spill entry states */
+#define SK_ACL_REGION_FREE           0u
+#define SK_ACL_REGION_ACTIVE         1u
+#define SK_ACL_REGION_DRAINING       2u
+#define SK_ACL_REGION_STATE_STATE(v)   ((v) & 0x3u)
+#define SK_ACL_REGION_STATE_PENDING(v) (((v) >> 16) & 0xFFFFu)
+#define SK_ACL_SPILL_STATE_SHADOW    (1u << 0)
+#define SK_ACL_SPILL_STATE_ACTIVE    (1u << 1)
+#define SK_ACL_SPILL_STATE_DRAINING  (1u << 2)
+#define SK_ACL_SPILL_STATE_OWNER(v)  (((v) >> 8) & 0x3Fu)
 
 /* memories named by the image address and the region select */
 #define SK_ACL_MEM_CUT0              0u
@@ -98,5 +131,28 @@
 /* memory ids for error logs and injection */
 #define SK_ACL_MEM_ID(pipeline, local) (((pipeline) & 0x3u) * 16u + ((local) & 0xFu))
 #define SK_ACL_MEM_ID_ACTION         0x40u
+
+/* scrubbing and error injection */
+#define SK_ACL_SCRUB_CONTROL_WORD(enable, interval) \
+  (((enable) & 1u) | (((interval) & 0xFFFFu) << 16))
+#define SK_ACL_INJECT_WORD(mem_id, two, arm) \
+  (((mem_id) & 0x7Fu) | (((two) & 1u) << 16) | (((arm) & 1u) << 31))
+#define SK_ACL_INJECT_POS_WORD(pos0, pos1) \
+  (((pos0) & 0x3FFu) | (((pos1) & 0x3FFu) << 16))
+
+/* CORR_LAST and UE_LOG entries */
+#define SK_ACL_ERR_VALID             (1u << 31)
+#define SK_ACL_ERR_SCRUB             (1u << 30)
+#define SK_ACL_ERR_MEM_ID(v)         (((v) >> 16) & 0x7Fu)
+#define SK_ACL_ERR_ROW(v)            ((v) & 0xFFFFu)
+#define SK_ACL_UE_LOG_COUNT(v)       ((v) & 0xFu)
+#define SK_ACL_UE_LOG_LOST(v)        (((v) >> 16) & 0xFFFFu)
+
+/* statistics */
+#define SK_ACL_STATS_CMD_WORD(rule_id) ((rule_id) & 0x7FFFu)
+#define SK_ACL_STATS_STATUS_BUSY     (1u << 0)
+#define SK_ACL_STATS_STATUS_HELD     (1u << 1)
+#define SK_ACL_STATS_FLAG_PACKETS    (1u << 0)
+#define SK_ACL_STATS_FLAG_BYTES      (1u << 1)
 
 #endif
