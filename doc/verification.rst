@@ -27,8 +27,10 @@ environment lives in ``dv/env`` and is built from plain pyuvm components.
    * - Component
      - Function
    * - Key agent
-     - Drives keys at a chosen rate, counts the keys accepted in every window
-       of eight cycles and publishes each accepted key with its cycle.
+     - Drives keys at a chosen rate and publishes each accepted key with its
+       cycle. It fails on more than seven keys accepted in any eight
+       consecutive cycles and counts the keys of each aligned block of eight
+       cycles for ``sk.key.window``.
    * - Result agent
      - Drives ``i_res_tready`` from a pattern (always ready, random, long
        stalls) and publishes every result beat with its cycle.
