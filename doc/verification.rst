@@ -27,8 +27,10 @@ environment lives in ``dv/env`` and is built from plain pyuvm components.
    * - Component
      - Function
    * - Key agent
-     - Drives keys at a chosen rate, counts the keys accepted in every window
-       of eight cycles and publishes each accepted key with its cycle.
+     - Drives keys at a chosen rate and publishes each accepted key with its
+       cycle. It fails on more than seven keys accepted in any eight
+       consecutive cycles and counts the keys of each aligned block of eight
+       cycles for ``sk.key.window``.
    * - Result agent
      - Drives ``i_res_tready`` from a pattern (always ready, random, long
        stalls) and publishes every result beat with its cycle.
@@ -41,8 +43,9 @@ environment lives in ``dv/env`` and is built from plain pyuvm components.
    * - Scoreboard
      - Pairs results with keys and checks them (below).
    * - Watchdog
-     - Ends a test that runs past 200,000 cycles or sees no result for 4,096
-       cycles while keys are in flight.
+     - Ends a test that runs past 200,000 cycles, or past the longer limit
+       that the test sets, or sees no result for 4,096 cycles while keys are
+       in flight.
    * - First access
      - Drives one control write and read at the pins in the first cycle after
        reset.
@@ -66,6 +69,8 @@ Scoreboard checks
      - A result that arrives with no accepted key waiting is an error.
    * - Loss
      - A key still waiting for its result at the end of the test is an error.
+       Keys in flight at a reset are dropped from the check, because the
+       reset discards them.
    * - Latency
      - A key whose result found the port ready in every cycle from its
        acceptance on leaves exactly L = 38 cycles after its handshake. Any
@@ -131,7 +136,7 @@ unit. Names are as registered with make.
      - Initialization sweep, error injection, key reads racing maintenance
        reads and writes, reset.
    * - ``fifo_*``, ``skid``
-     - Result queue FIFO, skid buffer
+     - ``sk_fifo`` (the uncorrectable-error log), ``sk_skid``
      - Random traffic against a queue, full rate and back-pressure.
    * - ``front``, ``front_wide``, ``front_single``
      - Ingress, root, key line, merge, result queue
@@ -244,7 +249,7 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
        commits (64 entries for ownership).
    * - ``top_corner_cases``
      - A commit in the cycle of a key of its profile, fully wildcarded rules,
-       keys equal to split thresholds and at ports 0 and 65535.
+       keys equal to split thresholds and at ports 0 and 65535 (2 trees).
    * - ``top_backpressure``
      - A 400-cycle result stall at full load, then release, with the latency
        rule above. Then a 120-cycle stall with keys in flight, in which the
@@ -312,11 +317,11 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
 
 A packet counter cannot reach 2^32 hits in simulation, so
 ``top_stats_saturation`` writes rows of the statistics RAM directly through the
-tile models of its RAM wrapper and gives the model the same values. The
-interface specification does not give the bit positions of the counters in a
-row, so the test finds them first. It sends a few hits to one rule, reads that
-rule's row and requires exactly one placement of the model's packet and byte
-counts that accounts for every bit of the row. A preloaded row bypasses the
+tile models of its RAM wrapper and gives the model the same values. The test
+does not take the counter positions from the statistics row layout of the
+interface specification but finds them first. It sends a few hits to one rule,
+reads that rule's row and requires exactly one placement of the model's packet
+and byte counts that accounts for every bit of the row. A preloaded row bypasses the
 shadow counts behind two assertions of the statistics unit,
 ``a_forward_current`` and ``a_snapshot_counts``, so the harness turns those two
 off when its parameter ``STATS_BACKDOOR`` is set, which only this test does.
