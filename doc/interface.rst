@@ -1000,9 +1000,8 @@ ARREADY is low while two are waiting for their R handshake.
      - Keys accepted.
    * - 1
      - Results produced. Counters 1 to 6 count a result when it is written
-       into the result queue, L - 1 cycles after its key was accepted, so
-       under back-pressure they run ahead of the result port by the results
-       still queued.
+       into the result queue, so under back-pressure they run ahead of the
+       result port by the results still queued.
    * - 2
      - Results with ``hit``.
    * - 3
