@@ -29,9 +29,8 @@ CHECK_RUNS += $(foreach c,$(CONFIGS),$(basename $(notdir $(c))))
 $(foreach c,$(CONFIGS),$(eval RUN_$(basename $(notdir $(c))) := $(TOP) $(call cfg_params,$(c))))
 endif
 
-CHECK_RUNS += fifo skid
+CHECK_RUNS += fifo
 RUN_fifo := sk_fifo WIDTH=64 DEPTH=40
-RUN_skid := sk_skid WIDTH=64
 
 CHECK_RUNS += ram_1rw_flops ram_1r1w_flops ram_1r1w_stats
 RUN_ram_1rw_flops := sk_ram_1rw DEPTH=64 WIDTH=53

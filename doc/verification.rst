@@ -135,8 +135,8 @@ unit. Names are as registered with make.
      - ECC memory
      - Initialization sweep, error injection, key reads racing maintenance
        reads and writes, reset.
-   * - ``fifo_*``, ``skid``
-     - ``sk_fifo`` (the uncorrectable-error log), ``sk_skid``
+   * - ``fifo_*``
+     - ``sk_fifo`` (the uncorrectable-error log)
      - Random traffic against a queue, full rate and back-pressure.
    * - ``front``, ``front_wide``, ``front_single``
      - Ingress, root, key line, merge, result queue

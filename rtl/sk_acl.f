@@ -2,7 +2,6 @@ sk_pkg.sv
 
 // common
 sk_fifo.sv
-sk_skid.sv
 
 // memories
 sk_ram_macro_1rw.sv

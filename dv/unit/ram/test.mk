@@ -43,7 +43,7 @@ $(eval $(call ecc_mem_test,64x46,DEPTH=64 DATA_W=46))
 $(eval $(call ecc_mem_test,512x46,DEPTH=512 DATA_W=46))
 $(eval $(call ecc_mem_test,256x4x29,DEPTH=256 DATA_W=29 WORDS=4))
 
-# sk_fifo at a depth that is no power of two, and sk_skid
+# sk_fifo at a depth that is no power of two
 define fifo_test
 $(eval $(call cocotb_test,fifo_$(1)x$(2)))
 fifo_$(1)x$(2)_TOP := sk_fifo
@@ -57,9 +57,3 @@ $(eval $(call fifo_test,40,64))
 $(eval $(call fifo_test,4,8))
 $(eval $(call fifo_test,1,16))
 
-$(eval $(call cocotb_test,skid))
-skid_TOP := sk_skid
-skid_MODULE := test_skid
-skid_FILES := rtl/sk_skid.sv
-skid_PARAMS := WIDTH=32
-skid_PYPATH := dv/unit/ram
