@@ -9,7 +9,7 @@ MACRO_LIST := rtl/sk_macros.f
 CONFIGS := $(wildcard rtl/cfg/*.cfg)
 TOP := sk_acl_top
 
-.PHONY: all lint test elab model synth mutants mutants-draw clean venv
+.PHONY: all lint test elab model synth pnr gate mutants mutants-draw clean venv
 all: lint test elab
 
 # python environment for the testbench
@@ -70,6 +70,8 @@ include dv/model/test.mk
 include $(sort $(wildcard dv/tests*.mk))
 include formal/formal.mk
 include dv/coverage.mk
+include syn/runs.mk
+include tools/pnr.mk
 
 RUN_TESTS ?= $(TESTS)
 KNOWN_FAILURES ?= dv/known_failures.txt

@@ -45,3 +45,6 @@ top_random_init_MODULE = $(if $(value SIM_RANDOM_INIT),test_lookup_ipv4,no_rando
 # error injection and statistics
 $(eval $(call top_test,top_ecc_hot_row,test_ecc_hot_row,$(TOP_SMALL)))
 $(eval $(call top_test,top_stats_back_to_back,test_stats_back_to_back,$(TOP_SMALL)))
+
+# control outputs known after reset from an unknown start
+$(eval $(call top_test,top_reset_known,test_reset_known,$(TOP_SMALL)))

@@ -1,0 +1,50 @@
+# OpenROAD-flow-scripts configuration of one layout run on ASAP7. The run is
+# chosen on the command line by PNR_RUN (its name), PNR_TOP (the module laid
+# out), PNR_NETLIST (its synthesized netlist) and either PNR_DIE (the side of
+# a square die in um, for runs with macros) or PNR_UTILIZATION (core
+# utilization in percent).
+
+SK_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_RUN)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(abspath $(SK_SYN_DIR)sk_acl_top.sdc)
+
+# slow corner for repair, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# memory tiles of the RAM wrapper at the laid-out configuration
+SK_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_MARGIN = 2
+ifneq ($(PNR_DIE),)
+export DIE_AREA = 0 0 $(PNR_DIE) $(PNR_DIE)
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(shell expr $(PNR_DIE) - $(CORE_MARGIN)) $(shell expr $(PNR_DIE) - $(CORE_MARGIN))
+else
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+endif
+export PLACE_DENSITY = 0.65
+
+# units with wide buses to every memory have tens of thousands of pins, so
+# pins take every track of two layers in each direction
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# the reset is timed from the clock tree step on
+export PRE_CTS_TCL = $(abspath $(SK_SYN_DIR)time_reset.tcl)
+
+# slack at both corners after routing
+export POST_FINAL_REPORT_TCL = $(abspath $(SK_SYN_DIR)corner_slack.tcl)

@@ -1,0 +1,67 @@
+# layout runs, one unit each, at the parameters that configuration PNR_CFG
+# gives the unit; every unit module of sk_acl_top is inside one run
+
+PNR_CFG := small
+PNR_RUNS := ingress root keyline cut split leaf spill merge resq update ecc stats csr
+
+pnr_value = $(patsubst $(1)=%,%,$(filter $(1)=%,$(RUN_$(PNR_CFG))))
+pnr_pass = $(foreach name,$(1),$(name)=$(call pnr_value,$(name)))
+
+# rules of one tree pipeline, as sk_pkg's tree_share gives them
+pnr_tree_pow2 = $(word $(call pnr_value,TREES),1 2 4 4)
+PNR_TREE_SHARE = $(shell expr $(call pnr_value,RULES) / $(pnr_tree_pow2))
+
+# top, parameters, and either the die side in um (runs with macros or tens
+# of thousands of pins) or the core utilization in percent
+PNR_TOP_ingress := sk_ingress
+PNR_PARAMS_ingress = $(call pnr_pass,PROFILES)
+PNR_UTILIZATION_ingress := 40
+
+PNR_TOP_root := sk_root
+PNR_PARAMS_root = $(call pnr_pass,PROFILES TREES)
+PNR_UTILIZATION_root := 40
+
+PNR_TOP_keyline := sk_keyline
+PNR_UTILIZATION_keyline := 40
+
+# cut level 0 of tree 0; cut level 1 differs in its level code and depth
+PNR_TOP_cut := sk_cut
+PNR_PARAMS_cut = DEPTH=$(PNR_TREE_SHARE)
+PNR_DIE_cut := 200
+
+# split level 0 of tree 0; the other split levels differ in their level code
+PNR_TOP_split := sk_split
+PNR_PARAMS_split = DEPTH=$(shell expr $(PNR_TREE_SHARE) / 8) MEM_ID=2
+PNR_DIE_split := 140
+
+PNR_TOP_leaf := sk_leaf
+PNR_PARAMS_leaf = $(call pnr_pass,LEAF_SIZE) \
+	DEPTH=$(shell expr 2 \* $(PNR_TREE_SHARE) / $(call pnr_value,LEAF_SIZE))
+PNR_DIE_leaf := 320
+
+PNR_TOP_spill := sk_spill
+PNR_PARAMS_spill = $(call pnr_pass,PROFILES SPILL)
+PNR_UTILIZATION_spill := 40
+
+PNR_TOP_merge := sk_merge
+PNR_PARAMS_merge = $(call pnr_pass,TREES RULES)
+PNR_DIE_merge := 140
+
+PNR_TOP_resq := sk_resq
+PNR_UTILIZATION_resq := 40
+
+PNR_TOP_update := sk_update
+PNR_PARAMS_update = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES)
+PNR_DIE_update := 1000
+
+PNR_TOP_ecc := sk_ecc
+PNR_PARAMS_ecc = $(call pnr_pass,TREES LEAF_SIZE RULES)
+PNR_DIE_ecc := 1000
+
+PNR_TOP_stats := sk_stats
+PNR_PARAMS_stats = $(call pnr_pass,RULES)
+PNR_DIE_stats := 110
+
+PNR_TOP_csr := sk_csr
+PNR_PARAMS_csr = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES SPILL)
+PNR_UTILIZATION_csr := 40
