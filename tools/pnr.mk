@@ -6,7 +6,8 @@ PNR_DIR = $(BUILD)/pnr
 COMMA := ,
 PNR_JOBS ?= 3
 PNR_NUM_CORES ?= 1
-PNR_SYNTH_THREADS ?= 3
+PNR_SYNTH_THREADS ?= 1
+GATE_SYNTH_THREADS ?= 3
 PNR_EQ_WALL ?= 1800
 LAYPNR = $(shell command -v laypnr)
 FLOW_LIBS_REAL = $(realpath $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
@@ -47,7 +48,7 @@ pnr-%: pnr-check-tools
 	  --findings $(PNR_DIR)/$*/eq/ref.findings $(RTL_FILES) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/eq/ref.log; echo "pnr $*: reference failed"; exit 1; }
 	@echo "pnr $*: layout"
-	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	@MAKEFLAGS= $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_NUM_CORES) \
 	  PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v) \
 	  PNR_DIE=$(PNR_DIE_$*) PNR_UTILIZATION=$(PNR_UTILIZATION_$*) \
@@ -87,6 +88,7 @@ GATE_NETLIST = $(GATE_DIR)/sk_acl_top.v
 GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TESTS := gate_lookup_ipv4 gate_reset_known
+GATE_TIMEOUT ?= 3600
 
 # the netlist takes no parameters, so its header gets the harness's names with
 # the synthesized values; the test's identity check reads them back from CONFIG
@@ -96,7 +98,7 @@ $(GATE_NETLIST): $(RTL_FILES) $(SYNTH_SDC)
 	@echo "gate: synthesis of sk_acl_top $(GATE_PARAMS)"
 	@SYNTH_OUT=$(GATE_DIR)/synth SYNTH_TOP=sk_acl_top SYNTH_PARAMS="$(GATE_PARAMS)" \
 	  SYNTH_FILES="$(RTL_FILES)" SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
-	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(PNR_SYNTH_THREADS) \
+	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=$(GATE_SYNTH_THREADS) \
 	  gatesyn tools/synth.tcl > $(GATE_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/synth/synth.log; echo "gate: synthesis failed"; exit 1; }
 	@grep -q '^module sk_acl_top(' $(GATE_DIR)/synth/sk_acl_top.v || { echo "gate: no top module header"; exit 1; }
@@ -105,6 +107,7 @@ $(GATE_NETLIST): $(RTL_FILES) $(SYNTH_SDC)
 
 define gate_test
 .PHONY: test-$(1)
+test-$(1): TEST_TIMEOUT = $(GATE_TIMEOUT)
 test-$(1): $$(VENV_STAMP) $(GATE_NETLIST)
 	@rm -rf $$(BUILD)/$(1) && mkdir -p $$(BUILD)/$(1)
 	@echo "run $(1) on the netlist"
