@@ -43,6 +43,10 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# hold is repaired to 20 ps over zero, because routing takes a few ps of
+# hold slack at the fast corner after the last repair
+export HOLD_SLACK_MARGIN = 20
+
 # the reset is timed from the clock tree step on
 export PRE_CTS_TCL = $(abspath $(SK_SYN_DIR)time_reset.tcl)
 

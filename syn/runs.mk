@@ -2,7 +2,7 @@
 # gives the unit; every unit module of sk_acl_top is inside one run
 
 PNR_CFG := small
-PNR_RUNS := ingress root keyline cut split leaf spill merge resq update ecc stats csr
+PNR_RUNS := update ecc keyline spill leaf split resq csr root merge ingress stats cut
 
 pnr_value = $(patsubst $(1)=%,%,$(filter $(1)=%,$(RUN_$(PNR_CFG))))
 pnr_pass = $(foreach name,$(1),$(name)=$(call pnr_value,$(name)))
@@ -52,11 +52,11 @@ PNR_UTILIZATION_resq := 40
 
 PNR_TOP_update := sk_update
 PNR_PARAMS_update = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES)
-PNR_DIE_update := 1000
+PNR_DIE_update := 1300
 
 PNR_TOP_ecc := sk_ecc
 PNR_PARAMS_ecc = $(call pnr_pass,TREES LEAF_SIZE RULES)
-PNR_DIE_ecc := 1000
+PNR_DIE_ecc := 1300
 
 PNR_TOP_stats := sk_stats
 PNR_PARAMS_stats = $(call pnr_pass,RULES)

@@ -3,7 +3,13 @@ set io_max_fraction 0.3
 set io_min_fraction 0.05
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clock]
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+
+# Hold compares two arrivals of the same clock edge, so cycle jitter does not
+# count against it, and after the clock tree its skew is in the propagated
+# latencies. A 50 ps hold margin would pad every flop-to-flop connection of
+# the delay lines, so hold keeps 20 ps.
+set_clock_uncertainty -hold 20 [get_clocks core_clock]
 
 # separate bounds for setup and hold on every port, reset included
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
