@@ -7,23 +7,28 @@ COMMA := ,
 PNR_JOBS ?= 3
 PNR_NUM_CORES ?= 1
 PNR_SYNTH_THREADS ?= 1
-GATE_SYNTH_THREADS ?= 3
+GATE_SYNTH_THREADS ?= 1
 PNR_EQ_WALL ?= 1800
 LAYPNR = $(shell command -v laypnr)
 FLOW_LIBS_REAL = $(realpath $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 RTL_FILES = $(addprefix rtl/,$(shell sed -e 's://.*::' $(RTL_LIST)))
 
 .PHONY: pnr pnr-runs pnr-report gate pnr-check-tools
+# the gate-level tests take one of the PNR_JOBS slots beside the layout runs
 pnr: pnr-check-tools
-	@rm -f $(PNR_DIR)/*/status
-	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_RUNS)) || true
+	@rm -f $(PNR_DIR)/*/status $(foreach test,$(GATE_TESTS),$(BUILD)/$(test)/status)
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix test-,$(GATE_TESTS)) \
+	  $(addprefix pnr-,$(PNR_RUNS)) || true
 	@failed=0; \
 	  $(HOST_PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) || failed=1; \
 	  for run in $(PNR_RUNS); do \
 	    echo "equivalence $$run: $$(cat $(PNR_DIR)/$$run/eq/summary 2>/dev/null || echo 'not run')"; \
 	    grep -qx pass $(PNR_DIR)/$$run/status 2>/dev/null || failed=1; \
 	  done; \
-	  $(MAKE) --no-print-directory gate || failed=1; \
+	  for test in $(GATE_TESTS); do \
+	    echo "$$test: $$(cat $(BUILD)/$$test/status 2>/dev/null || echo 'not run')"; \
+	    grep -q '^passed' $(BUILD)/$$test/status 2>/dev/null || failed=1; \
+	  done; \
 	  exit $$failed
 
 pnr-check-tools:
@@ -56,6 +61,7 @@ pnr-%: pnr-check-tools
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr $*: layout failed"; exit 1; }
 	@date +%s > $(PNR_DIR)/$*/routed
 	@echo "pnr $*: equivalence"
+# an x or undriven net of the reference may take any value in the netlist
 	@cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
 	@cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq/in/st
 	@{ echo "input_paths:"; \
@@ -65,14 +71,14 @@ pnr-%: pnr-check-tools
 	  echo "verilog_design2_top: '$(PNR_TOP_$*)'"; \
 	  echo "liberty_files: [$(subst $(SPACE),$(COMMA)$(SPACE),$(foreach lib,$(FLOW_LIBS_REAL),'$(lib)'))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/ref.findings && echo dont_care || echo free)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/st']"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
 	  echo "report_json: report.json"; } > $(PNR_DIR)/$*/eq/job.yaml
 	@cd $(PNR_DIR)/$*/eq && start=$$(date +%s) && { eqcheck --config job.yaml > eqcheck.log 2>&1; \
-	  echo $$? > rc; }; echo "exit $$(cat rc), $$(( $$(date +%s) - start )) s" > summary
+	  echo $$? > rc; }; echo "exit $$(cat rc), $$(( $$(date +%s) - start )) s, $$(grep '^golden_x' job.yaml)" > summary
 	@echo "pnr $*: equivalence exit $$(cat $(PNR_DIR)/$*/eq/rc) (0 equal, 1 not equal, 2 no answer)"
 	@test "$$(cat $(PNR_DIR)/$*/eq/rc)" = 0 || { tail -5 $(PNR_DIR)/$*/eq/eqcheck.log; exit 1; }
 	@echo pass > $(PNR_DIR)/$*/status
