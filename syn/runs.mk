@@ -2,7 +2,7 @@
 # gives the unit; every unit module of sk_acl_top is inside one run
 
 PNR_CFG := small
-PNR_RUNS := update ecc keyline spill leaf split resq csr root merge ingress stats cut
+PNR_RUNS := csr keyline spill leaf split resq root merge ingress stats cut update ecc
 
 pnr_value = $(patsubst $(1)=%,%,$(filter $(1)=%,$(RUN_$(PNR_CFG))))
 pnr_pass = $(foreach name,$(1),$(name)=$(call pnr_value,$(name)))
