@@ -39,7 +39,9 @@ Units
      - Image port, row assembly, region table, bounds checks, commits, epoch
        reclaim and the maintenance arbiters.
    * - ``sk_csr``
-     - AXI4-Lite slave and registers.
+     - AXI4-Lite slave and registers, with the write channel and decode in
+       ``sk_csr_write``, the read channel and register mux in
+       ``sk_csr_read`` and the event counters in ``sk_csr_counters``.
    * - ``sk_ecc_mem``
      - One ECC-protected memory: RAM wrapper, SECDED encoder and decoder,
        key port, maintenance port, error injection, initialization sweep.
@@ -108,6 +110,15 @@ Every rule memory is an ``sk_ecc_mem``: the RAM, a SECDED encoder on the write
 path, a decoder on the read path, and an arbiter that grants the maintenance
 port in any cycle in which the key pipeline does not read. Maintenance reads
 return two cycles after their grant.
+
+A maintenance request is registered in the memory's own stage in the first
+cycle it is shown, together with its encoded row and its decoded tile row
+enables, and is granted only from that stage. The macro pins therefore see
+flops and the key-read select, never the arbitration of the update engine.
+A request is never granted in the cycle it first appears, and the stage is
+empty in the cycle after a grant, so a memory grants at most every other
+cycle. Free slots at full load are eight cycles apart, so this costs no slot
+there.
 
 The maintenance port of each memory is driven by ``sk_update``. It keeps a
 short queue of assembled image rows per memory and serves them ahead of scrub

@@ -30,12 +30,16 @@ sk_merge.sv
 sk_resq.sv
 
 // update and control
+sk_img_data.sv
 sk_img_write.sv
 sk_region_table.sv
 sk_commit.sv
 sk_mnt_arb.sv
 sk_update.sv
+sk_csr_pkg.sv
 sk_csr_counters.sv
+sk_csr_write.sv
+sk_csr_read.sv
 sk_csr.sv
 
 // ecc supervisor and statistics
