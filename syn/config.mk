@@ -26,6 +26,16 @@ export ADDITIONAL_LIBS = $(foreach macro,$(SK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# The update engine and the ECC supervisor have about 140,000 pins. Their
+# pins on every M7 track shorted at the die edge, so their vertical pins stay
+# on M5 and the die is set here for the pins, whatever the run list gives.
+ifneq ($(filter update ecc,$(PNR_RUN)),)
+override PNR_DIE := 1400
+SK_PINS_V = M5
+else
+SK_PINS_V = M5 M7
+endif
+
 # floorplan
 export CORE_MARGIN = 2
 ifneq ($(PNR_DIE),)
@@ -40,7 +50,7 @@ export PLACE_DENSITY = 0.65
 # units with wide buses to every memory have tens of thousands of pins, so
 # pins take every track of two layers in each direction
 export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M5 M7
+export IO_PLACER_V = $(SK_PINS_V)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # hold is repaired to 20 ps over zero, because routing takes a few ps of

@@ -11,8 +11,9 @@ pnr_pass = $(foreach name,$(1),$(name)=$(call pnr_value,$(name)))
 pnr_tree_pow2 = $(word $(call pnr_value,TREES),1 2 4 4)
 PNR_TREE_SHARE = $(shell expr $(call pnr_value,RULES) / $(pnr_tree_pow2))
 
-# top, parameters, and either the die side in um (runs with macros or tens
-# of thousands of pins) or the core utilization in percent
+# top, parameters, and either the die side in um (runs with macros) or the
+# core utilization in percent; the dies of update and ecc are set by the
+# flow configuration
 PNR_TOP_ingress := sk_ingress
 PNR_PARAMS_ingress = $(call pnr_pass,PROFILES)
 PNR_UTILIZATION_ingress := 40
@@ -52,11 +53,9 @@ PNR_UTILIZATION_resq := 40
 
 PNR_TOP_update := sk_update
 PNR_PARAMS_update = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES)
-PNR_DIE_update := 1300
 
 PNR_TOP_ecc := sk_ecc
 PNR_PARAMS_ecc = $(call pnr_pass,TREES LEAF_SIZE RULES)
-PNR_DIE_ecc := 1300
 
 PNR_TOP_stats := sk_stats
 PNR_PARAMS_stats = $(call pnr_pass,RULES)
