@@ -3,19 +3,22 @@
 # the synthesized block on Poppy; the runs are listed in syn/runs.mk
 
 PNR_DIR = $(BUILD)/pnr
+GATE_DIR = $(BUILD)/gate
+GATE_NETLIST = $(GATE_DIR)/sk_acl_top.v
 COMMA := ,
 PNR_JOBS ?= 3
 PNR_NUM_CORES ?= 1
 PNR_SYNTH_THREADS ?= 1
-GATE_SYNTH_THREADS ?= 1
+GATE_SYNTH_THREADS ?= 3
 PNR_EQ_WALL ?= 1800
 LAYPNR = $(shell command -v laypnr)
 FLOW_LIBS_REAL = $(realpath $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 RTL_FILES = $(addprefix rtl/,$(shell sed -e 's://.*::' $(RTL_LIST)))
 
-.PHONY: pnr pnr-runs pnr-report gate pnr-check-tools
-# the gate-level tests take one of the PNR_JOBS slots beside the layout runs
-pnr: pnr-check-tools
+.PHONY: pnr pnr-report gate pnr-check-tools
+# the gate netlist is built first, so that its tests take job slots at once
+# beside the layout runs
+pnr: pnr-check-tools $(GATE_NETLIST)
 	@rm -f $(PNR_DIR)/*/status $(foreach test,$(GATE_TESTS),$(BUILD)/$(test)/status)
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix test-,$(GATE_TESTS)) \
 	  $(addprefix pnr-,$(PNR_RUNS)) || true
@@ -88,9 +91,7 @@ pnr-report:
 
 # gate-level: the block synthesized at the harness's configuration, with the
 # kit's cell models and the macro models, without timing
-GATE_DIR = $(BUILD)/gate
 GATE_PARAMS = $(TOP_SMALL)
-GATE_NETLIST = $(GATE_DIR)/sk_acl_top.v
 GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TESTS := gate_lookup_ipv4 gate_reset_known
