@@ -39,8 +39,9 @@ async def reset_known(dut):
     await wait_cycles(dut, RESET_CYCLES)
     dut.rst_n.value = 1
 
+    # cycle 0 shows the state that the last reset edge left
     for cycle in range(WATCH_CYCLES):
-        await RisingEdge(dut.clk)
         await ReadOnly()
         unknown = unknown_outputs(dut)
         assert not unknown, f"{', '.join(unknown)} unknown {cycle} cycles after reset"
+        await RisingEdge(dut.clk)
