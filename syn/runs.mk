@@ -59,7 +59,7 @@ PNR_PARAMS_ecc = $(call pnr_pass,TREES LEAF_SIZE RULES)
 
 PNR_TOP_stats := sk_stats
 PNR_PARAMS_stats = $(call pnr_pass,RULES)
-PNR_DIE_stats := 110
+PNR_DIE_stats := 150
 
 PNR_TOP_csr := sk_csr
 PNR_PARAMS_csr = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES SPILL)
