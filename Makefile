@@ -83,7 +83,7 @@ test: $(VENV_STAMP)
 
 # mutation testing: faults drawn into dv/mutants/mutants.csv, each run on a copy
 MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 180
+MUTANT_TIMEOUT ?= 600
 MUTANT_DRAW ?= 30
 
 mutants: $(VENV_STAMP)
