@@ -306,7 +306,7 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
        keys at t and t + 1 for every threshold t of every split node where
        the walk still reaches that node with such a value, and a deep
        rewrite committed while only keys of its profile are admitted (default
-       configuration, and the same with 4-slot leaves).
+       configuration, and four pipelines at 2,048 rules with 4-slot leaves).
    * - ``top_deep_errors``
      - A single-bit error in the cut-0 word on most keys' path, corrected with
        results and L unchanged, counted and named in ``CORR_LAST``. Then
@@ -531,11 +531,14 @@ a copy of the repository and runs the tests named in its row, which must fail.
 Coverage
 --------
 
-``make coverage`` runs every registered simulator test on Verilator with line
+``make coverage`` runs the registered simulator tests on Verilator with line
 and branch coverage (``SIM=verilator SIM_COVERAGE=1``) in
 ``build/coverage/runs``, with ``COVERAGE_JOBS`` jobs (default 4). Tests with
-the same top, files and parameters share one model, so the 87 tests need 60
-builds. The data of the
+the same top, files and parameters share one model. The tests named in
+``dv/coverage_skip.txt`` are left out, each with its reason, so that the run
+fits CI's 30 minutes. They are the sweep points at 4,096 rules and more,
+``top_rewrite_target`` and ``top_deep_walk``, whose models are the largest, and
+every one of them still runs in ``make test``. The data of the
 passing runs is merged with ``verilator_coverage`` and reported per unit (one
 file of ``rtl/``), overall, and overall without the exclusions by
 ``dv/scripts/coverage_report.py``, which also sums the exported cover points.

@@ -5,7 +5,9 @@ COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_JOBS ?= 4
 COVERAGE_TARGET ?= 90
 COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
-COVERAGE_TESTS = $(foreach t,$(TESTS),$(if $($(t)_TOP),$(t)))
+COVERAGE_SKIP_FILE ?= dv/coverage_skip.txt
+COVERAGE_SKIP := $(shell sed -e 's/\#.*//' $(COVERAGE_SKIP_FILE))
+COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(foreach t,$(TESTS),$(if $($(t)_TOP),$(t))))
 COVERAGE_RUNS = $(COVERAGE_DIR)/runs
 COVERAGE_TIMEOUT ?= 3600
 
@@ -31,6 +33,9 @@ coverage: $(VENV_STAMP)
 	@command -v verilator > /dev/null || { echo "coverage: verilator is not on PATH"; exit 1; }
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage is not on PATH"; exit 1; }
 	@test -n "$(COVERAGE_TESTS)" || { echo "coverage: no simulator test is registered"; exit 1; }
+	@test -z "$(filter-out $(TESTS),$(COVERAGE_SKIP))" || \
+	  { echo "coverage: $(COVERAGE_SKIP_FILE) names tests that are not registered: $(filter-out $(TESTS),$(COVERAGE_SKIP))"; exit 1; }
+	@echo "coverage: $(words $(COVERAGE_SKIP)) tests left out, with their reasons in $(COVERAGE_SKIP_FILE)"
 	@rm -rf $(COVERAGE_RUNS) $(COVERAGE_DIR)/ccache && mkdir -p $(COVERAGE_RUNS)
 	@echo "coverage: $(words $(COVERAGE_TESTS)) tests on $(words $(COVERAGE_MODELS)) Verilator models, $(COVERAGE_JOBS) jobs"
 	@start=$$(date +%s); \

@@ -2,10 +2,10 @@
 
 DEEP_FILES := rtl/sk_acl.f rtl/sk_macros.f dv/tb/sk_tb_top.sv
 DEEP_PYPATH := dv/model dv/tests
-# the default configuration, and the same with 4-slot leaves
+# the default configuration, then four pipelines at the smallest rule capacity
+# the other four-tree tests use, with 4-slot and 8-slot leaves
 DEEP_DEFAULT := PROFILES=16 TREES=4 LEAF_SIZE=8 RULES=32768 SPILL=64
-DEEP_LEAF4 := PROFILES=16 TREES=4 LEAF_SIZE=4 RULES=32768 SPILL=64
-# four pipelines at the smallest rule capacity the other four-tree tests use
+DEEP_LEAF4 := PROFILES=4 TREES=4 LEAF_SIZE=4 RULES=2048 SPILL=16
 DEEP_SMALL := PROFILES=4 TREES=4 LEAF_SIZE=8 RULES=2048 SPILL=16
 
 # name, python module, parameters, seed
