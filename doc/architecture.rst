@@ -108,7 +108,7 @@ Memories
 
 Every rule memory is an ``sk_ecc_mem``: the RAM, a SECDED encoder on the write
 path, a decoder on the read path, and an arbiter that grants the maintenance
-port in any cycle in which the key pipeline does not read. Maintenance reads
+port only in cycles in which the key pipeline does not read. Maintenance reads
 return two cycles after their grant.
 
 A maintenance request is registered in the memory's own stage in the first
@@ -119,6 +119,24 @@ A request is never granted in the cycle it first appears, and the stage is
 empty in the cycle after a grant, so a memory grants at most every other
 cycle. Free slots at full load are eight cycles apart, so this costs no slot
 there.
+
+The grant also does not wait for the key pipeline's read enable, which
+arrives late in the address stage. Every memory is told one cycle ahead
+whether a key will read it and registers that, and the grant is taken from
+the register. Each level decodes its next read from the valid and bad-key bits
+of the stage before its address stage and from the pointer that the level
+above is about to register. Cut 0 takes the descriptor that the root is about
+to sample, and the action memory takes the input of its read-enable flop. For
+the cut, split and action memories the decode is exact, so maintenance gets
+every cycle in which no key reads the memory.
+
+The leaf columns decode only the level, not the leaf's first slot and count,
+because that decode would follow the split compare of the level above within
+the same cycle. A key that reads a leaf therefore holds off maintenance on
+every column, including columns outside its leaf. Slots left empty by
+admission carry no key, so every column still has a free cycle in every
+eight at full load. Assertions in ``sk_ecc_mem`` and in each level check that
+every key read was announced and every announced level read takes place.
 
 The maintenance port of each memory is driven by ``sk_update``. It keeps a
 short queue of assembled image rows per memory and serves them ahead of scrub

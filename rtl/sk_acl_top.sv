@@ -107,6 +107,7 @@ module sk_acl_top
   line_t line3;
   line_t line[LATENCY];
   descriptor_t root_desc[MAX_TREES];
+  descriptor_t root_next_desc[MAX_TREES];
   drain_t drain;
   logic [EPOCH_W-1:0] root_epoch;
   logic key_accepted;
@@ -146,6 +147,7 @@ module sk_acl_top
       .i_line          (line2),
       .o_line          (line3),
       .o_desc          (root_desc),
+      .o_next_desc     (root_next_desc),
       .i_desc_write    (desc_write),
       .i_default_write (default_write),
       .i_default_select(default_select),
@@ -188,6 +190,7 @@ module sk_acl_top
           .i_rst_n    (i_rst_n),
           .i_line     (line),
           .i_desc     (root_desc[tree]),
+          .i_next_desc(root_next_desc[tree]),
           .o_result   (tree_result[tree]),
           .i_mnt_req  (tree_mnt_req[tree]),
           .o_mnt_rsp  (tree_mnt_rsp[tree]),

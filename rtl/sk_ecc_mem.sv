@@ -10,6 +10,7 @@ module sk_ecc_mem #(
     output logic                         o_init_done,
     // key read
     input  logic                         i_key_re,
+    input  logic                         i_key_re_next,
     input  logic [            ROW_W-1:0] i_key_row,
     output logic [       ROW_DATA_W-1:0] o_key_rdata,
     output logic [            WORDS-1:0] o_key_corrected,
@@ -94,11 +95,19 @@ module sk_ecc_mem #(
   end
 
   // port arbitration
+  // The grant takes the key read from a flop loaded a cycle ahead, because the
+  // key enable itself arrives late. A leaf column may be announced and not read.
+  logic key_read_r;
   logic mnt_grant;
   logic mnt_write_grant;
   logic mnt_read_grant;
 
-  assign mnt_grant = stage_valid_r && init_done_r && !i_key_re;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) key_read_r <= 1'b0;
+    else key_read_r <= i_key_re_next;
+  end
+
+  assign mnt_grant = stage_valid_r && init_done_r && !key_read_r;
   assign mnt_write_grant = mnt_grant && stage_write_r;
   assign mnt_read_grant = mnt_grant && !stage_write_r;
   assign o_mnt_ready = mnt_grant;
@@ -150,7 +159,7 @@ module sk_ecc_mem #(
       ram_rows = tile_row_enable(RAM_ADDR_W'(i_key_row));
     end else begin
       ram_addr = stage_row_r;
-      ram_rows = stage_rows_r & {TILE_ROWS{stage_valid_r}};
+      ram_rows = stage_rows_r & {TILE_ROWS{mnt_grant}};
     end
     ram_wdata = init_done_r ? (stage_code_r ^ inj_flip) : '0;
   end
@@ -244,6 +253,9 @@ module sk_ecc_mem #(
 
   a_one_user :
   assert property (disable iff (!i_rst_n) !(i_key_re && mnt_grant));
+
+  a_key_read_announced :
+  assert property (disable iff (!i_rst_n) i_key_re |-> key_read_r);
 
   a_mnt_held :
   assert property (disable iff (!i_rst_n) mnt_waiting |=> i_mnt_valid && $stable(mnt_request));

@@ -13,6 +13,8 @@ module sk_leaf
     input  line_t        i_line_match,
     // verilator lint_on UNUSEDSIGNAL
     input  pointer_t     i_pointer,
+    input  logic         i_next_lookup,
+    input  level_e       i_next_level,
     input  logic         i_error,
     output tree_result_t o_result,
     input  mnt_req_t     i_mnt_req     [LEAF_SIZE],
@@ -54,6 +56,13 @@ module sk_leaf
     end
   end
 
+  // A key's next read blocks the maintenance grant of every column, whatever
+  // the leaf's first slot and count, to keep the column decode off the split
+  // compare path. The slot left free by admission still reaches every column.
+  logic act_next;
+
+  assign act_next = i_next_lookup && (i_next_level == LEVEL_LEAF);
+
   // memories
   logic [LEAF_DATA_W-1:0] rdata                [LEAF_SIZE];
   logic [  LEAF_SIZE-1:0] column_uncorrectable;
@@ -69,6 +78,7 @@ module sk_leaf
         .i_rst_n            (i_rst_n),
         .o_init_done        (column_init_done[column]),
         .i_key_re           (column_read[column]),
+        .i_key_re_next      (act_next),
         .i_key_row          (column_row[column]),
         .o_key_rdata        (rdata[column]),
         .o_key_uncorrectable(column_uncorrectable[column]),
@@ -187,6 +197,9 @@ module sk_leaf
   a_error_stops_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_error && i_line_address.valid |-> i_pointer.level == LEVEL_NONE);
+
+  a_next_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_next |=> act);
 
   a_read_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

@@ -138,16 +138,16 @@ module sk_merge
   logic [ACTION_INDEX_W-1:0] action_index34_r;
   // verilator lint_on UNUSEDSIGNAL
 
+  logic read34_nxt;
   logic read34_r;
+
+  assign read34_nxt = i_line[STAGE_BEST].valid && !i_line[STAGE_BEST].bad_key &&
+      winner.tree_hit && !winner.uncorrectable;
 
   // the read enable leaves a flop, so the memory sees no logic ahead of it
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read34_r <= 1'b0;
-    end else begin
-      read34_r <= i_line[STAGE_BEST].valid && !i_line[STAGE_BEST].bad_key &&
-          winner.tree_hit && !winner.uncorrectable;
-    end
+    if (!i_rst_n) read34_r <= 1'b0;
+    else read34_r <= read34_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -182,6 +182,7 @@ module sk_merge
       .i_rst_n             (i_rst_n),
       .o_init_done         (o_init_done),
       .i_key_re            (action_read),
+      .i_key_re_next       (read34_nxt),
       .i_key_row           (action_row),
       .o_key_rdata         (action_rdata),
       .o_key_corrected     (action_corrected),

@@ -12,6 +12,7 @@ module sk_root
     // verilator lint_on UNUSEDSIGNAL
     output line_t                          o_line,
     output descriptor_t                    o_desc          [MAX_TREES],
+    output descriptor_t                    o_next_desc     [MAX_TREES],
     input  desc_write_t                    i_desc_write,
     input  default_write_t                 i_default_write,
     input  logic           [PROFILE_W-1:0] i_default_select,
@@ -230,6 +231,17 @@ module sk_root
     for (int tree = 0; tree < MAX_TREES; tree++) begin
       if (tree < TREES && sample_lookup) begin
         desc3_r[tree] <= visible_desc[sample_profile][tree];
+      end
+    end
+  end
+
+  // descriptors of the next cycle, for the cut-0 maintenance grants
+  always_comb begin
+    for (int tree = 0; tree < MAX_TREES; tree++) begin
+      o_next_desc[tree] = '0;
+      if (tree < TREES) begin
+        o_next_desc[tree] = visible_desc[sample_profile][tree];
+        o_next_desc[tree].valid = sample_lookup && visible_desc[sample_profile][tree].valid;
       end
     end
   end

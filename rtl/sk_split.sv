@@ -13,8 +13,11 @@ module sk_split
     input  line_t       i_line_decode,
     // verilator lint_on UNUSEDSIGNAL
     input  pointer_t    i_pointer,
+    input  logic        i_next_lookup,
+    input  level_e      i_next_level,
     input  logic        i_error,
     output pointer_t    o_pointer,
+    output pointer_t    o_next_pointer,
     output logic        o_error,
     input  mnt_req_t    i_mnt_req,
     output mnt_rsp_t    o_mnt_rsp,
@@ -33,6 +36,11 @@ module sk_split
   assign act = i_line_address.valid && !i_line_address.bad_key && (i_pointer.level == LEVEL);
   assign row = i_pointer.address[ROW_BITS-1:0];
 
+  // read of the next cycle, for the maintenance grant
+  logic act_next;
+
+  assign act_next = i_next_lookup && (i_next_level == LEVEL);
+
   // memory
   logic [SPLIT_DATA_W-1:0] rdata;
   logic                    uncorrectable;
@@ -46,6 +54,7 @@ module sk_split
       .i_rst_n            (i_rst_n),
       .o_init_done        (o_init_done),
       .i_key_re           (act),
+      .i_key_re_next      (act_next),
       .i_key_row          (row),
       .o_key_rdata        (rdata),
       .o_key_uncorrectable(uncorrectable),
@@ -154,7 +163,8 @@ module sk_split
   end
 
   assign o_pointer = pointer_r;
-  assign o_error   = error_r;
+  assign o_next_pointer = pointer_nxt;
+  assign o_error = error_r;
 
   if (LEVEL < LEVEL_SPLIT0 || LEVEL > LEVEL_SPLIT5) begin : g_level_check
     $error("split level built for level code %0d", LEVEL);
@@ -185,6 +195,9 @@ module sk_split
   a_uncorrectable_ends_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       act_decode_r && uncorrectable_decode_r |=> o_error && o_pointer.level == LEVEL_NONE);
+
+  a_next_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_next |=> act);
 
   a_report_on_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> act_decode_r);

@@ -12,6 +12,7 @@ module sk_tree
     // verilator lint_off UNUSEDSIGNAL
     input  line_t        i_line     [  LATENCY],
     input  descriptor_t  i_desc,
+    input  descriptor_t  i_next_desc,
     // verilator lint_on UNUSEDSIGNAL
     output tree_result_t o_result,
     input  mnt_req_t     i_mnt_req  [TREE_MEMS],
@@ -34,9 +35,11 @@ module sk_tree
 
   // root descriptor
   pointer_t                    root_pointer;
+  pointer_t                    root_next_pointer;
   logic     [ CUT_INDEX_W-1:0] root_index;
 
   assign root_pointer = i_desc.valid ? i_desc.pointer : POINTER_NONE;
+  assign root_next_pointer = i_next_desc.valid ? i_next_desc.pointer : POINTER_NONE;
 
   sk_cut_index u_root_index (
       .i_src_addr(i_line[STAGE_CUT0].key.src_addr),
@@ -46,17 +49,27 @@ module sk_tree
   );
 
   // cut levels
-  pointer_t                   cut_pointer[3];
-  logic     [CUT_INDEX_W-1:0] cut_index  [3];
-  logic                       cut_error  [3];
+  pointer_t                   cut_pointer     [3];
+  pointer_t                   cut_next_pointer[3];
+  logic                       cut_next_lookup [2];
+  logic     [CUT_INDEX_W-1:0] cut_index       [3];
+  logic                       cut_error       [3];
 
   assign cut_pointer[0] = root_pointer;
-  assign cut_index[0]   = root_index;
-  assign cut_error[0]   = 1'b0;
+  assign cut_next_pointer[0] = root_next_pointer;
+  assign cut_index[0] = root_index;
+  assign cut_error[0] = 1'b0;
 
   for (genvar level = 0; level < 2; level++) begin : g_cut
     localparam int STAGE = STAGE_CUT0 + level * STAGES_PER_LEVEL;
     localparam int LOCAL = LOCAL_CUT0 + level;
+
+    // the root sample is one stage ahead of cut 0 and is not on the key line
+    if (level == 0) begin : g_root_next
+      assign cut_next_lookup[level] = i_next_desc.valid;
+    end else begin : g_line_next
+      assign cut_next_lookup[level] = i_line[STAGE-1].valid && !i_line[STAGE-1].bad_key;
+    end
 
     sk_cut #(
         .LEVEL (level_e'(int'(LEVEL_CUT0) + level)),
@@ -68,9 +81,12 @@ module sk_tree
         .i_line_address(i_line[STAGE]),
         .i_line_decode (i_line[STAGE+2]),
         .i_pointer     (cut_pointer[level]),
+        .i_next_lookup (cut_next_lookup[level]),
+        .i_next_level  (cut_next_pointer[level].level),
         .i_index       (cut_index[level]),
         .i_error       (cut_error[level]),
         .o_pointer     (cut_pointer[level+1]),
+        .o_next_pointer(cut_next_pointer[level+1]),
         .o_index       (cut_index[level+1]),
         .o_error       (cut_error[level+1]),
         .i_mnt_req     (i_mnt_req[LOCAL]),
@@ -83,11 +99,13 @@ module sk_tree
   end
 
   // split levels
-  pointer_t split_pointer[SPLIT_LEVELS+1];
-  logic     split_error  [SPLIT_LEVELS+1];
+  pointer_t split_pointer     [SPLIT_LEVELS+1];
+  pointer_t split_next_pointer[SPLIT_LEVELS+1];
+  logic     split_error       [SPLIT_LEVELS+1];
 
   assign split_pointer[0] = cut_pointer[2];
-  assign split_error[0]   = cut_error[2];
+  assign split_next_pointer[0] = cut_next_pointer[2];
+  assign split_error[0] = cut_error[2];
 
   for (genvar level = 0; level < SPLIT_LEVELS; level++) begin : g_split
     localparam int STAGE = STAGE_SPLIT0 + level * STAGES_PER_LEVEL;
@@ -103,8 +121,11 @@ module sk_tree
         .i_line_address(i_line[STAGE]),
         .i_line_decode (i_line[STAGE+2]),
         .i_pointer     (split_pointer[level]),
+        .i_next_lookup (i_line[STAGE-1].valid && !i_line[STAGE-1].bad_key),
+        .i_next_level  (split_next_pointer[level].level),
         .i_error       (split_error[level]),
         .o_pointer     (split_pointer[level+1]),
+        .o_next_pointer(split_next_pointer[level+1]),
         .o_error       (split_error[level+1]),
         .i_mnt_req     (i_mnt_req[LOCAL]),
         .o_mnt_rsp     (o_mnt_rsp[LOCAL]),
@@ -146,6 +167,8 @@ module sk_tree
       .i_line_address(i_line[STAGE_LEAF]),
       .i_line_match  (i_line[STAGE_LEAF+2]),
       .i_pointer     (split_pointer[SPLIT_LEVELS]),
+      .i_next_lookup (i_line[STAGE_LEAF-1].valid && !i_line[STAGE_LEAF-1].bad_key),
+      .i_next_level  (split_next_pointer[SPLIT_LEVELS].level),
       .i_error       (split_error[SPLIT_LEVELS]),
       .o_result      (o_result),
       .i_mnt_req     (leaf_mnt_req),

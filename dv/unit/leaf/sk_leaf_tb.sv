@@ -9,8 +9,11 @@ module sk_leaf_tb
     input  logic                                             i_rst_n,
     input  logic                                             i_key_valid,
     input  logic                                             i_bad_key,
+    input  logic                                             i_next_key_valid,
+    input  logic                                             i_next_bad_key,
     input  logic [               KEY_W-1:0]                  i_key,
     input  logic [    $bits(pointer_t)-1:0]                  i_pointer,
+    input  logic [    $bits(pointer_t)-1:0]                  i_next_pointer,
     input  logic                                             i_error,
     output logic [$bits(tree_result_t)-1:0]                  o_result,
     input  logic [           LEAF_SIZE-1:0]                  i_mnt_valid,
@@ -38,6 +41,10 @@ module sk_leaf_tb
   line_t line_address;
   line_t line_read_r;
   line_t line_match_r;
+
+  pointer_t next_pointer;
+
+  assign next_pointer = pointer_t'(i_next_pointer);
 
   always_comb begin
     line_address = '0;
@@ -98,6 +105,8 @@ module sk_leaf_tb
       .i_line_address(line_address),
       .i_line_match  (line_match_r),
       .i_pointer     (pointer_t'(i_pointer)),
+      .i_next_lookup (i_next_key_valid && !i_next_bad_key),
+      .i_next_level  (next_pointer.level),
       .i_error       (i_error),
       .o_result      (result),
       .i_mnt_req     (mnt_req),

@@ -37,6 +37,7 @@ class EccMemBench:
         self.mnt_reads = 0
         self.blocked = 0
         self.staged = False
+        self.announced = None
         self.idle_inputs()
         dut.i_rst_n.value = 0
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -44,6 +45,7 @@ class EccMemBench:
     def idle_inputs(self):
         dut = self.dut
         dut.i_key_re.value = 0
+        dut.i_key_re_next.value = 0
         dut.i_key_row.value = 0
         dut.i_mnt_valid.value = 0
         dut.i_mnt_write.value = 0
@@ -65,6 +67,7 @@ class EccMemBench:
         self.key_expect = None
         self.returns = {}
         self.staged = False
+        self.announced = None
 
     def expect_row(self, row):
         data, flips = self.rows.get(row, ([0] * self.words, set()))
@@ -85,7 +88,10 @@ class EccMemBench:
                 assert got == data, f"{port} cycle {self.cycle} word {word}: data"
 
     async def step(self, key_row=None, inj=None):
+        """Announces a key read of key_row for the next cycle and drives the
+        one announced by the previous call."""
         dut = self.dut
+        key_row, self.announced = self.announced, key_row
         await FallingEdge(dut.i_clk)
         self.cycle += 1
 
@@ -114,6 +120,7 @@ class EccMemBench:
         init_done = int(dut.o_init_done.value)
         dut.i_key_re.value = int(key_row is not None)
         dut.i_key_row.value = key_row if key_row is not None else 0
+        dut.i_key_re_next.value = int(self.announced is not None)
         head = self.queue[0] if self.queue else None
         dut.i_mnt_valid.value = int(head is not None)
         if head is not None:

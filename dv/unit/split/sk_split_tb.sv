@@ -9,8 +9,11 @@ module sk_split_tb
     input  logic                        i_rst_n,
     input  logic                        i_key_valid,
     input  logic                        i_bad_key,
+    input  logic                        i_next_key_valid,
+    input  logic                        i_next_bad_key,
     input  logic [           KEY_W-1:0] i_key,
     input  logic [$bits(pointer_t)-1:0] i_pointer,
+    input  logic [$bits(pointer_t)-1:0] i_next_pointer,
     input  logic                        i_error,
     output logic [$bits(pointer_t)-1:0] o_pointer,
     output logic                        o_error,
@@ -62,6 +65,9 @@ module sk_split_tb
   inj_t        inj;
   ecc_report_t report;
   pointer_t    pointer;
+  pointer_t    next_pointer;
+
+  assign next_pointer = pointer_t'(i_next_pointer);
 
   always_comb begin
     mnt_req = '0;
@@ -85,8 +91,11 @@ module sk_split_tb
       .i_line_address(line_address),
       .i_line_decode (line_decode_r),
       .i_pointer     (pointer_t'(i_pointer)),
+      .i_next_lookup (i_next_key_valid && !i_next_bad_key),
+      .i_next_level  (next_pointer.level),
       .i_error       (i_error),
       .o_pointer     (pointer),
+      .o_next_pointer(),
       .o_error       (o_error),
       .i_mnt_req     (mnt_req),
       .o_mnt_rsp     (mnt_rsp),

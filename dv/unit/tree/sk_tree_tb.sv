@@ -36,8 +36,9 @@ module sk_tree_tb
 );
 
   // key line from the first cut stage on, entries before it stay empty
-  line_t       line   [LATENCY];
+  line_t       line      [LATENCY];
   descriptor_t desc_r;
+  descriptor_t next_desc;
 
   always_comb begin
     for (int stage = 0; stage < STAGE_CUT0; stage++) line[stage] = '0;
@@ -54,6 +55,12 @@ module sk_tree_tb
       line[STAGE_CUT0].key <= key_t'(i_key);
       desc_r <= descriptor_t'(i_desc);
     end
+  end
+
+  // the root sample of the next cycle
+  always_comb begin
+    next_desc = descriptor_t'(i_desc);
+    next_desc.valid = next_desc.valid && i_key_valid && !i_bad_key;
   end
 
   for (genvar stage = STAGE_CUT0 + 1; stage < LATENCY; stage++) begin : g_line
@@ -104,6 +111,7 @@ module sk_tree_tb
       .i_rst_n    (i_rst_n),
       .i_line     (line),
       .i_desc     (desc_r),
+      .i_next_desc(next_desc),
       .o_result   (result),
       .i_mnt_req  (mnt_req),
       .o_mnt_rsp  (mnt_rsp),

@@ -139,6 +139,8 @@ class TreeBench:
                 walk.pointer = ref.unpack(ref.POINTER, node[f"child{child}"])
             walk.levels.append((local, row, status))
         else:
+            # a leaf read holds off maintenance on every column, read or not
+            memory_reads.update(LOCAL_LEAF0 + column for column in range(self.leaf_size))
             found = []
             failed = False
             for slot in ref.leaf_slots(pointer, self.leaf_size, self.leaf_depth):
