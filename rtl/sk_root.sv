@@ -229,7 +229,9 @@ module sk_root
 
   always_ff @(posedge i_clk) begin
     for (int tree = 0; tree < MAX_TREES; tree++) begin
-      if (tree < TREES && sample_lookup) begin
+      if (tree >= TREES) begin
+        desc3_r[tree] <= '0;
+      end else if (sample_lookup) begin
         desc3_r[tree] <= visible_desc[sample_profile][tree];
       end
     end
