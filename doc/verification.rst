@@ -560,16 +560,13 @@ at six widths) rather than by these figures. Constant functions are evaluated
 at elaboration and never run in simulation, and the code inside
 ```ifndef SYNTHESIS`` guards serves the assertions. Both are excluded.
 
-The figures below are from the last complete run of ``make coverage``, over
-the 86 simulator tests registered then, all of which passed. It built the
-design once for every test, with every signal public and at ``-O1``, and took
-84 minutes with four jobs, nearly all of it in the Verilator builds. No run
-with shared models has been completed yet, so the figures do not include
-``stats_forwarding_random``, the idle reset of ``top_reset``, the 120-cycle
-stall of ``top_backpressure`` or the constructed race of
-``top_scrub_rewrite_race``. Nor do they include the ``top_deep_*``,
-``top_full_capacity``, ``top_reset_scrub_stats`` and ``top_stats_saturation``
-tests or the cover point ``sk.tree.depth``.
+The figures below come from the ``make coverage`` of one ``.ci/run`` on a
+clean clone with eight jobs, over the 88 tests that ``dv/coverage_skip.txt``
+leaves in, on 55 models. The builds and runs took 1,515 s. That run still
+held two tests that cannot run on the coverage models and six exclusions
+that matched no point. Both lists were then corrected, and
+``make coverage-report`` on the same runs gave these figures and hit every
+bin of every cover point.
 
 .. list-table::
    :header-rows: 1
@@ -580,15 +577,15 @@ tests or the cover point ``sk.tree.depth``.
      - Percent
      - Without exclusions
    * - Lines
-     - 1,936
-     - 1,942
-     - 99.7 %
-     - 94.5 %
-   * - Branches
-     - 689
-     - 690
+     - 1,904
+     - 1,906
      - 99.9 %
-     - 96.3 %
+     - 95.8 %
+   * - Branches
+     - 615
+     - 616
+     - 99.8 %
+     - 96.2 %
 
 Every unit reaches 100 % except at these points:
 
@@ -597,26 +594,18 @@ Every unit reaches 100 % except at these points:
 
    * - Point
      - Why it is not reached
-   * - ``sk_cut``, the uncorrectable-error arm of the decode stage (4 lines)
-     - No test of that run put a double-bit error into a cut word on a key's
-       path. ``top_deep_errors`` now does.
    * - ``sk_csr_read``, the else branch for a register without a read arm
      - Every register that can be read has its own arm, so only write-only
        registers reach the default.
    * - ``sk_scrub``, the default arm of the engine state (2 lines)
      - The state register holds one of its five named states from reset on.
 
-In that run two cover-point bins were hit by no test: ``sk.reset.during``
-(a reset while idle) and ``sk.result.stall`` (a result stall of 40 to 199
-cycles). ``top_reset`` and ``top_backpressure`` now fail unless they hit
-them, and both pass on the simulator and on Verilator.
-
 Not covered yet
 ---------------
 
-* ``make coverage`` has not been run to its end since its tests share one
-  model per configuration, and CI with it is estimated at 30 to 35 minutes,
-  against its 30-minute aim (``tools/README.rst``).
+* The tests of ``dv/coverage_skip.txt`` run on the simulator only, so
+  the sweep points at 4,096 rules and more, the 32,768-rule rewrite and the
+  deep walk at the default configuration add nothing to the coverage figures.
 * The statistics proof is bounded (30 and 24 cycles from reset).
 * Counter saturation at the top level is reached only from preloaded rows, with
   the two statistics assertions above turned off (every assertion on
