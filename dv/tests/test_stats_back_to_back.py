@@ -1,5 +1,5 @@
 import pyuvm
-from skmodel import regs, rulegen
+from skmodel import rulegen
 from skmodel.builder import linear_search
 
 from env.base_test import SkBaseTest
@@ -9,7 +9,6 @@ from env.control import Control
 RULE_SET = "acl-small-111"
 HOT_RULES = 3
 SNAPSHOTS = 5
-STATS_LIMIT = 200
 
 
 @pyuvm.test()
@@ -45,13 +44,13 @@ class StatsBackToBack(SkBaseTest):
         for index in range(SNAPSHOTS):
             await wait_cycles(self.dut, 150)
             for rule_id in hot:
-                packets, octets, _, _ = await self.snapshot(rule_id)
+                packets, octets, _, _ = await self.control.snapshot(rule_id)
                 taken[rule_id][0] += packets
                 taken[rule_id][1] += octets
         await traffic.stop()
         await self.drain()
         for rule_id in hot:
-            packets, octets, _, _ = await self.snapshot(rule_id)
+            packets, octets, _, _ = await self.control.snapshot(rule_id)
             total = self.expected(rule_id)
             assert (
                 taken[rule_id][0] + packets == total[0]
@@ -61,22 +60,6 @@ class StatsBackToBack(SkBaseTest):
     def expected(self, rule_id):
         return self.reference.model.statistics.snapshot(rule_id)
 
-    async def snapshot(self, rule_id):
-        control = self.control
-        await control.write(regs.STATS_CMD, rule_id)
-        for _ in range(STATS_LIMIT):
-            status = await control.read(regs.STATS_STATUS)
-            if not status & 1:
-                break
-        else:
-            raise AssertionError(f"snapshot of rule {rule_id} still busy")
-        assert status & 2, "no snapshot held after the command"
-        packets = await control.read(regs.STATS_PACKETS)
-        low = await control.read(regs.STATS_BYTES_LO)
-        high = await control.read(regs.STATS_BYTES_HI)
-        flags = await control.read(regs.STATS_FLAGS)
-        return packets, low | (high & 0xFF) << 32, flags & 1, flags >> 1 & 1
-
     async def compare(self, rule_id, expected):
-        actual = await self.snapshot(rule_id)
+        actual = await self.control.snapshot(rule_id)
         assert actual == expected, f"rule {rule_id}: snapshot {actual}, expected {expected}"
