@@ -6,6 +6,7 @@ from cocotb.triggers import FallingEdge
 
 import tree_ref as ref
 from mem_bank import Memory, MemoryBank
+from next_key import NextKey
 
 
 class LeafBench:
@@ -25,7 +26,7 @@ class LeafBench:
         self.failures = 0
         self.checked = 0
         self.crossing = 0
-        self.announced = None
+        self.next_key = NextKey(dut, self.rng)
         dut.i_rst_n.value = 0
         self.bank.drive()
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -40,10 +41,7 @@ class LeafBench:
         dut.i_key.value = 0
         dut.i_pointer.value = 0
         dut.i_error.value = 0
-        dut.i_next_key_valid.value = 0
-        dut.i_next_bad_key.value = 0
-        dut.i_next_pointer.value = 0
-        self.announced = None
+        self.next_key.clear()
         for _ in range(3):
             await FallingEdge(dut.i_clk)
             self.cycle += 1
@@ -86,32 +84,6 @@ class LeafBench:
         self.hits += 1
         return ref.hit(best), columns
 
-    def announce(self, key, pointer, valid, bad_key, error):
-        """Puts this call's key on the next-cycle inputs and returns the one
-        announced by the previous call, which takes the address stage now."""
-        dut = self.dut
-        if key is None:
-            key = ref.random_key(self.rng)
-            valid = False
-        if pointer is None:
-            pointer = ref.pointer(
-                self.rng.randrange(16), self.rng.getrandbits(16), self.rng.randrange(16)
-            )
-        if error:
-            pointer = ref.pointer(ref.LEVEL_NONE)
-        upcoming = (key, pointer, valid, bad_key, error)
-        dut.i_next_key_valid.value = int(valid)
-        dut.i_next_bad_key.value = int(bad_key)
-        dut.i_next_pointer.value = ref.pack(ref.POINTER, pointer)
-        current = self.announced
-        self.announced = upcoming
-        if current is None:
-            return self.idle_entry()
-        return current
-
-    def idle_entry(self):
-        return (ref.random_key(self.rng), ref.pointer(ref.LEVEL_NONE), False, False, False)
-
     async def step(self, key=None, pointer=None, valid=True, bad_key=False, error=False):
         dut = self.dut
         await FallingEdge(dut.i_clk)
@@ -125,7 +97,7 @@ class LeafBench:
             self.checked += 1
         self.bank.check()
 
-        key, pointer, valid, bad_key, error = self.announce(key, pointer, valid, bad_key, error)
+        key, pointer, valid, bad_key, error = self.next_key.announce(key, pointer, valid, bad_key, error)
         dut.i_key_valid.value = int(valid)
         dut.i_bad_key.value = int(bad_key)
         dut.i_key.value = ref.pack(ref.KEY, key)

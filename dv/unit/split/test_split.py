@@ -6,6 +6,7 @@ from cocotb.triggers import FallingEdge
 
 import tree_ref as ref
 from mem_bank import Memory, MemoryBank
+from next_key import NextKey
 
 FIELD_MAX = {
     ref.FIELD_SRC_ADDR: ref.ADDR_MAX,
@@ -38,7 +39,7 @@ class SplitBench:
         self.checked = 0
         self.failures = 0
         self.children = [0, 0, 0, 0]
-        self.announced = None
+        self.next_key = NextKey(dut, self.rng)
         dut.i_rst_n.value = 0
         self.bank.drive()
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -53,10 +54,7 @@ class SplitBench:
         dut.i_key.value = 0
         dut.i_pointer.value = 0
         dut.i_error.value = 0
-        dut.i_next_key_valid.value = 0
-        dut.i_next_bad_key.value = 0
-        dut.i_next_pointer.value = 0
-        self.announced = None
+        self.next_key.clear()
         self.bank.drive()
         for _ in range(3):
             await FallingEdge(dut.i_clk)
@@ -67,31 +65,7 @@ class SplitBench:
             await self.step()
 
     def random_pointer(self):
-        return ref.pointer(self.rng.randrange(16), self.rng.getrandbits(16), self.rng.randrange(16))
-
-    def announce(self, key, pointer, valid, bad_key, error):
-        """Puts this call's key on the next-cycle inputs and returns the one
-        announced by the previous call, which takes the address stage now."""
-        dut = self.dut
-        if key is None:
-            key = ref.random_key(self.rng)
-            valid = False
-        if pointer is None:
-            pointer = self.random_pointer()
-        if error:
-            pointer = NONE_POINTER
-        upcoming = (key, pointer, valid, bad_key, error)
-        dut.i_next_key_valid.value = int(valid)
-        dut.i_next_bad_key.value = int(bad_key)
-        dut.i_next_pointer.value = ref.pack(ref.POINTER, pointer)
-        current = self.announced
-        self.announced = upcoming
-        if current is None:
-            return self.idle_entry()
-        return current
-
-    def idle_entry(self):
-        return (ref.random_key(self.rng), ref.pointer(ref.LEVEL_NONE), False, False, False)
+        return self.next_key.random_pointer()
 
     async def step(self, key=None, pointer=None, valid=True, bad_key=False, error=False):
         dut = self.dut
@@ -109,7 +83,7 @@ class SplitBench:
             self.checked += 1
         self.bank.check()
 
-        key, pointer, valid, bad_key, error = self.announce(key, pointer, valid, bad_key, error)
+        key, pointer, valid, bad_key, error = self.next_key.announce(key, pointer, valid, bad_key, error)
         dut.i_key_valid.value = int(valid)
         dut.i_bad_key.value = int(bad_key)
         dut.i_key.value = ref.pack(ref.KEY, key)
