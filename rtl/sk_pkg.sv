@@ -378,6 +378,64 @@ package sk_pkg;
     logic [ROW_W-1:0]    row;
   } ecc_report_t;
 
+  // maintenance network: memory index equals the memory ID, the action memory last
+  localparam int MNT_MEMS = MAX_TREES * TREE_MEMS + 1;
+  localparam int BURST_TAG_W = 3;
+  localparam int BURSTS = 1 << BURST_TAG_W;
+  localparam int MNT_CMD_DELAY = 2;
+  localparam int MNT_STATUS_DELAY = 2;
+  localparam int SCRUB_TURN = 15;
+
+  // one command a cycle from the head; data in the target memory's own layout
+  typedef struct packed {
+    logic                      valid;
+    logic                      scrub;
+    logic [MEM_ID_W-1:0]       mem_id;
+    logic [ROW_W-1:0]          row;
+    inj_t                      inj;
+    logic [MAX_ROW_DATA_W-1:0] data;
+  } mnt_cmd_t;
+
+  typedef struct packed {
+    logic landed;
+    logic scrub_corrected;
+    logic scrub_uncorrectable;
+    logic scrub_freed;
+  } mnt_status_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [MEM_ID_W-1:0] mem_id;
+    logic [ROW_W-1:0]    row;
+  } scrub_cmd_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic [MEM_ID_W-1:0]       mem_id;
+    logic [ROW_W-1:0]          row;
+    logic [BURST_TAG_W-1:0]    tag;
+    logic [MAX_ROW_DATA_W-1:0] data;
+  } img_row_t;
+
+  typedef struct packed {
+    logic                 armed;
+    logic [MEM_ID_W-1:0]  mem_id;
+    logic                 two;
+    logic [INJ_POS_W-1:0] pos1;
+    logic [INJ_POS_W-1:0] pos0;
+  } inj_arm_t;
+
+  // memories present in a build, by memory ID
+  function automatic logic mnt_mem_exists(int index, int trees, int leaf_size);
+    int pipeline;
+    int local_index;
+    if (index == int'(MEM_ID_ACTION)) return 1'b1;
+    if (index >= MAX_TREES * TREE_MEMS) return 1'b0;
+    pipeline = index / TREE_MEMS;
+    local_index = index % TREE_MEMS;
+    return pipeline < trees && (local_index < LOCAL_LEAF0 || local_index - LOCAL_LEAF0 < leaf_size);
+  endfunction
+
   // region and commit control
   typedef enum logic [1:0] {
     REGION_FREE     = 2'd0,
