@@ -275,31 +275,57 @@ package sk_pkg;
     return 2 * rules / ACTION_WORDS;
   endfunction
 
-  // one-port ram tiling: up to RAM_FLOP_MAX_BITS in flops, else the fakeram7
-  // shape with the fewest tiles and, among those, the fewest macro bits
-  localparam int RAM_FLOP_MAX_BITS = 4096;
-  localparam int RAM_SHAPES = 6;
-  localparam int RAM_SHAPE_DEPTH[RAM_SHAPES] = '{2048, 256, 64, 256, 256, 128};
-  localparam int RAM_SHAPE_WIDTH[RAM_SHAPES] = '{39, 256, 256, 32, 34, 64};
+  // ram tiling: up to RAM_FLOP_MAX_BITS in flops, else the macro shape of the
+  // port kind with the fewest tiles, then the fewest macro bits, then the
+  // earliest in the table
+  typedef enum logic {
+    RAM_1RW  = 1'b0,
+    RAM_1R1W = 1'b1
+  } ram_port_e;
 
-  function automatic int ram_shape(int depth, int width);
+  typedef struct packed {
+    ram_port_e port;
+    int        depth;
+    int        width;
+  } ram_shape_t;
+
+  localparam int RAM_FLOP_MAX_BITS = 4096;
+
+  // fakeram7 and fakeregfile macros
+  localparam int RAM_SHAPES = 9;
+  localparam ram_shape_t RAM_SHAPE[RAM_SHAPES] = '{
+      '{RAM_1RW, 2048, 39},
+      '{RAM_1RW, 256, 256},
+      '{RAM_1RW, 64, 256},
+      '{RAM_1RW, 256, 32},
+      '{RAM_1RW, 256, 34},
+      '{RAM_1RW, 128, 64},
+      '{RAM_1R1W, 128, 64},
+      '{RAM_1R1W, 64, 64},
+      '{RAM_1R1W, 32, 46}
+  };
+
+  function automatic int ram_shape(int depth, int width, ram_port_e port);
     longint best_tiles;
     longint best_bits;
     int best;
-    best = 0;
+    best = -1;
     best_tiles = 0;
     best_bits = 0;
-    for (int shape = 0; shape < RAM_SHAPES; shape++) begin
+    for (int index = 0; index < RAM_SHAPES; index++) begin
+      ram_shape_t shape;
       int rows;
       int cols;
       longint tiles;
       longint bits;
-      rows  = (depth + RAM_SHAPE_DEPTH[shape] - 1) / RAM_SHAPE_DEPTH[shape];
-      cols  = (width + RAM_SHAPE_WIDTH[shape] - 1) / RAM_SHAPE_WIDTH[shape];
+      shape = RAM_SHAPE[index];
+      if (shape.port != port) continue;
+      rows  = (depth + shape.depth - 1) / shape.depth;
+      cols  = (width + shape.width - 1) / shape.width;
       tiles = longint'(rows) * longint'(cols);
-      bits  = tiles * longint'(RAM_SHAPE_DEPTH[shape] * RAM_SHAPE_WIDTH[shape]);
-      if (shape == 0 || tiles < best_tiles || (tiles == best_tiles && bits < best_bits)) begin
-        best = shape;
+      bits  = tiles * longint'(shape.depth * shape.width);
+      if (best < 0 || tiles < best_tiles || (tiles == best_tiles && bits < best_bits)) begin
+        best = index;
         best_tiles = tiles;
         best_bits = bits;
       end
@@ -312,14 +338,14 @@ package sk_pkg;
   endfunction
 
   // rows of one tile, and tile rows, each with its own enable
-  function automatic int ram_tile_depth(int depth, int width);
+  function automatic int ram_tile_depth(int depth, int width, ram_port_e port = RAM_1RW);
     if (ram_in_flops(depth, width)) return depth;
-    return RAM_SHAPE_DEPTH[ram_shape(depth, width)];
+    return RAM_SHAPE[ram_shape(depth, width, port)].depth;
   endfunction
 
-  function automatic int ram_tile_rows(int depth, int width);
+  function automatic int ram_tile_rows(int depth, int width, ram_port_e port = RAM_1RW);
     int tile_depth;
-    tile_depth = ram_tile_depth(depth, width);
+    tile_depth = ram_tile_depth(depth, width, port);
     return (depth + tile_depth - 1) / tile_depth;
   endfunction
 

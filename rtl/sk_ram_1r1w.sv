@@ -15,39 +15,7 @@ module sk_ram_1r1w #(
   // a read of the row written in the same cycle returns the old data, and
   // o_rdata holds the last read until the next read
 
-  // tiling rule: up to FLOP_MAX_BITS in flops, else the fakeregfile shape with
-  // the fewest tiles and, among those, the fewest macro bits
-  localparam int FLOP_MAX_BITS = 4096;
-  localparam int SHAPES = 3;
-  localparam int SHAPE_DEPTH[SHAPES] = '{128, 64, 32};
-  localparam int SHAPE_WIDTH[SHAPES] = '{64, 64, 46};
-
-  function automatic int pick_shape();
-    longint best_tiles;
-    longint best_bits;
-    int best;
-    best = 0;
-    best_tiles = 0;
-    best_bits = 0;
-    for (int shape = 0; shape < SHAPES; shape++) begin
-      int rows;
-      int cols;
-      longint tiles;
-      longint bits;
-      rows  = (DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape];
-      cols  = (WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape];
-      tiles = longint'(rows) * longint'(cols);
-      bits  = tiles * longint'(SHAPE_DEPTH[shape] * SHAPE_WIDTH[shape]);
-      if (shape == 0 || tiles < best_tiles || (tiles == best_tiles && bits < best_bits)) begin
-        best = shape;
-        best_tiles = tiles;
-        best_bits = bits;
-      end
-    end
-    return best;
-  endfunction
-
-  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+  if (sk_pkg::ram_in_flops(DEPTH, WIDTH)) begin : g_flops
 
     logic [WIDTH-1:0] row_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
@@ -61,9 +29,9 @@ module sk_ram_1r1w #(
 
   end else begin : g_tiles
 
-    localparam int SHAPE = pick_shape();
-    localparam int TILE_DEPTH = SHAPE_DEPTH[SHAPE];
-    localparam int TILE_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int SHAPE = sk_pkg::ram_shape(DEPTH, WIDTH, sk_pkg::RAM_1R1W);
+    localparam int TILE_DEPTH = sk_pkg::RAM_SHAPE[SHAPE].depth;
+    localparam int TILE_WIDTH = sk_pkg::RAM_SHAPE[SHAPE].width;
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

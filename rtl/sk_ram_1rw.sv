@@ -36,9 +36,9 @@ module sk_ram_1rw #(
 
   end else begin : g_tiles
 
-    localparam int SHAPE = sk_pkg::ram_shape(DEPTH, WIDTH);
-    localparam int TILE_DEPTH = sk_pkg::RAM_SHAPE_DEPTH[SHAPE];
-    localparam int TILE_WIDTH = sk_pkg::RAM_SHAPE_WIDTH[SHAPE];
+    localparam int SHAPE = sk_pkg::ram_shape(DEPTH, WIDTH, sk_pkg::RAM_1RW);
+    localparam int TILE_DEPTH = sk_pkg::RAM_SHAPE[SHAPE].depth;
+    localparam int TILE_WIDTH = sk_pkg::RAM_SHAPE[SHAPE].width;
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROW_BITS = TILE_COLS * TILE_WIDTH;
