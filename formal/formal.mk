@@ -44,4 +44,4 @@ reclaim_random_MODULE := test_reclaim
 reclaim_random_FILES := rtl/sk_pkg.sv rtl/sk_root.sv rtl/sk_keyline.sv rtl/sk_region_table.sv \
 	rtl/sk_commit.sv formal/reclaim/sk_reclaim_fv.sv
 reclaim_random_PARAMS := PROFILES=2 REGIONS=3
-reclaim_random_PYPATH := formal/reclaim
+reclaim_random_PYPATH := formal formal/reclaim

@@ -1,14 +1,9 @@
-import os
-import random
 from collections import deque
 from dataclasses import dataclass
 
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
-
 import cocotb
+from harness import RandomBench, expect
 
-CLOCK_NS = 10
 LATENCY = 38
 ROOT_STAGE = 2
 LAST_READ_STAGE = 34
@@ -22,15 +17,6 @@ PROFILE_LIMIT = 64
 FREE, ACTIVE, DRAINING, RETIRING = 0, 1, 2, 3
 OK, NOT_ARMED, REGION_BUSY, ROWS_PENDING, BAD_PROFILE, BAD_MASK = 0, 1, 2, 3, 4, 5
 CODES = (OK, NOT_ARMED, REGION_BUSY, ROWS_PENDING, BAD_PROFILE, BAD_MASK)
-
-
-class CheckError(Exception):
-    pass
-
-
-def expect(condition, message):
-    if not condition:
-        raise CheckError(message)
 
 
 @dataclass
@@ -124,14 +110,16 @@ class RegionModel:
         return versions[0][1]
 
 
-class Bench:
-    def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
+class Bench(RandomBench):
+    INPUTS = ("i_key_valid", "i_key_bad", "i_key_profile", "i_desc_write", "i_desc_profile",
+              "i_desc_region", "i_desc_present", "i_commit", "i_commit_profile",
+              "i_commit_mask", "i_commit_spill", "i_pending")
+
+    def __init__(self, dut):
+        super().__init__(dut)
         self.profiles = int(dut.PROFILES.value)
         self.regions = int(dut.REGIONS.value)
         self.model = RegionModel(self.profiles, self.regions)
-        self.cycle = 0
         self.keys = deque()
         self.commit = None
         self.last_commit = -COMMAND_GAP - 1
@@ -143,22 +131,11 @@ class Bench:
         self.key_rate = 0.9
         self.command_rate = 0.3
 
-    def drive(self, name, value):
-        getattr(self.dut, name).value = value
-
-    def idle(self):
-        for name in ("i_key_valid", "i_key_bad", "i_key_profile", "i_desc_write",
-                     "i_desc_profile", "i_desc_region", "i_desc_present", "i_commit",
-                     "i_commit_profile", "i_commit_mask", "i_commit_spill", "i_pending"):
-            self.drive(name, 0)
-
-    async def start(self):
-        self.idle()
-        self.drive("i_rst_n", 0)
-        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-        for _ in range(3):
-            await FallingEdge(self.dut.i_clk)
-        self.drive("i_rst_n", 1)
+    async def restart(self):
+        self.model.reset()
+        self.keys.clear()
+        self.commit = None
+        self.last_commit = -COMMAND_GAP - 1
 
     def observed(self):
         packed = int(self.dut.o_state.value)
@@ -270,34 +247,17 @@ class Bench:
             self.commit = Commit(self.cycle, profile, mask, spill)
             self.last_commit = self.cycle
 
-    async def reset(self, cycles):
-        self.idle()
-        self.drive("i_rst_n", 0)
-        for _ in range(cycles):
-            await FallingEdge(self.dut.i_clk)
-            self.cycle += 1
-        self.drive("i_rst_n", 1)
-        self.model.reset()
-        self.keys.clear()
-        self.commit = None
-        self.last_commit = -COMMAND_GAP - 1
-
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await FallingEdge(self.dut.i_clk)
-            self.cycle += 1
-            observed = self.observed()
-            self.check_commit(observed)
-            self.check_regions(observed)
-            self.check_keys(observed)
-            self.stimulate()
+    def check(self):
+        observed = self.observed()
+        self.check_commit(observed)
+        self.check_regions(observed)
+        self.check_keys(observed)
 
 
 @cocotb.test()
 async def test_reclaim_random(dut):
     """Regions are never freed under a key, and every retired region is freed in time."""
-    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-    bench = Bench(dut, seed)
+    bench = Bench(dut)
     await bench.start()
 
     # full key rate, then sparse keys with frequent commands, then a reset in traffic

@@ -1,13 +1,7 @@
-import os
-import random
-
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
-
 import cocotb
 import stats_model as sm
+from harness import RandomBench, expect
 
-CLOCK_NS = 10
 HOT_RULES = 3
 # a hit on the same rule this many cycles after another is forwarded from each stage
 FORWARD_DISTANCES = (1, 2, 3)
@@ -16,24 +10,15 @@ SNAP_LIMIT = 64
 SLOTS = 8
 
 
-class CheckError(Exception):
-    pass
+class Bench(RandomBench):
+    INPUTS = ("i_valid", "i_rule_id", "i_length", "i_snap", "i_snap_rule")
 
-
-def expect(condition, message):
-    if not condition:
-        raise CheckError(message)
-
-
-class Bench:
-    def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
+    def __init__(self, dut):
+        super().__init__(dut)
         self.rules = int(dut.RULES.value)
         self.packet_bits = int(dut.PACKET_W.value)
         self.byte_bits = int(dut.BYTE_W.value)
         self.model = sm.StatsModel(self.rules, self.packet_bits, self.byte_bits)
-        self.cycle = 0
         self.hot = self.rng.sample(range(self.rules), HOT_RULES)
         self.watch = self.hot[0]
         self.last_hit = {}
@@ -44,35 +29,21 @@ class Bench:
         self.hit_rate = 0.9
         self.snap_rate = 0.05
 
-    def drive(self, name, value):
-        getattr(self.dut, name).value = value
-
-    def idle(self):
-        for name in ("i_valid", "i_rule_id", "i_length", "i_snap", "i_snap_rule"):
-            self.drive(name, 0)
-
     async def start(self):
-        self.idle()
         self.drive("i_watch", self.watch)
-        self.drive("i_rst_n", 0)
-        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-        await self.reset(3)
+        await super().start()
 
-    async def reset(self, cycles):
-        self.idle()
-        self.drive("i_rst_n", 0)
-        for _ in range(cycles):
-            await FallingEdge(self.dut.i_clk)
-            self.cycle += 1
-        self.drive("i_rst_n", 1)
+    async def restart(self):
         self.model = sm.StatsModel(self.rules, self.packet_bits, self.byte_bits)
         self.last_hit = {}
         self.snap_open = False
         start = self.cycle
         while not int(self.dut.o_init_done.value):
-            await FallingEdge(self.dut.i_clk)
-            self.cycle += 1
+            await self.next_cycle()
             expect(self.cycle - start <= self.rules + 2, "initialization never ended")
+
+    def check(self):
+        self.check_snapshot()
 
     def check_snapshot(self):
         dut = self.dut
@@ -135,18 +106,10 @@ class Bench:
             self.last_hit[index] = self.cycle
             self.count["hits"] += 1
 
-    async def run(self, cycles):
-        for _ in range(cycles):
-            await FallingEdge(self.dut.i_clk)
-            self.cycle += 1
-            self.check_snapshot()
-            self.stimulate()
-
     async def settle(self):
         """Cycles without hits until the open snapshot is held."""
         for _ in range(SNAP_LIMIT):
-            await FallingEdge(self.dut.i_clk)
-            self.cycle += 1
+            await self.next_cycle()
             self.idle()
             self.check_snapshot()
             if not self.snap_open:
@@ -172,8 +135,7 @@ class Bench:
 async def test_stats_forwarding_random(dut):
     """Back-to-back hits on a few rules and snapshots, with the forwarding
     assertions of the proof running in the simulator."""
-    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-    bench = Bench(dut, seed)
+    bench = Bench(dut)
     await bench.start()
 
     # hits in nearly every cycle, then sparse hits with frequent snapshots, then a
