@@ -1,36 +1,22 @@
 module sk_ecc_mem #(
-    parameter  int DEPTH      = 1024,
-    parameter  int DATA_W     = 64,
-    parameter  int WORDS      = 1,
-    parameter  int ROW_W      = $clog2(DEPTH),
-    localparam int ROW_DATA_W = WORDS * DATA_W
+    parameter  int                          DEPTH      = 1024,
+    parameter  int                          DATA_W     = 64,
+    parameter  int                          WORDS      = 1,
+    parameter  logic [sk_pkg::MEM_ID_W-1:0] MEM_ID     = '0,
+    parameter  int                          ROW_W      = $clog2(DEPTH),
+    localparam int                          ROW_DATA_W = WORDS * DATA_W
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    output logic                         o_init_done,
-    // key read
-    input  logic                         i_key_re,
-    input  logic                         i_key_re_next,
-    input  logic [            ROW_W-1:0] i_key_row,
-    output logic [       ROW_DATA_W-1:0] o_key_rdata,
-    output logic [            WORDS-1:0] o_key_corrected,
-    output logic [            WORDS-1:0] o_key_uncorrectable,
-    // maintenance
-    input  logic                         i_mnt_valid,
-    output logic                         o_mnt_ready,
-    input  logic                         i_mnt_write,
-    input  logic [            ROW_W-1:0] i_mnt_row,
-    input  logic [       ROW_DATA_W-1:0] i_mnt_wdata,
-    output logic                         o_mnt_rvalid,
-    output logic [       ROW_DATA_W-1:0] o_mnt_rdata,
-    output logic [            WORDS-1:0] o_mnt_rcorrected,
-    output logic [            WORDS-1:0] o_mnt_runcorrectable,
-    // error injection
-    input  logic                         i_inj_valid,
-    input  logic [sk_pkg::INJ_POS_W-1:0] i_inj_pos0,
-    input  logic [sk_pkg::INJ_POS_W-1:0] i_inj_pos1,
-    input  logic                         i_inj_two,
-    output logic                         o_inj_taken
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    output logic                                 o_init_done,
+    input  logic                                 i_key_re,
+    input  logic                                 i_key_re_next,
+    input  logic                [     ROW_W-1:0] i_key_row,
+    output logic                [ROW_DATA_W-1:0] o_key_rdata,
+    output logic                [     WORDS-1:0] o_key_corrected,
+    output logic                [     WORDS-1:0] o_key_uncorrectable,
+    input  sk_pkg::mnt_cmd_t                     i_mnt_cmd,
+    output sk_pkg::mnt_status_t                  o_mnt_status
 );
 
   localparam int CW = sk_pkg::secded_cw_width(DATA_W);
@@ -39,6 +25,15 @@ module sk_ecc_mem #(
   localparam logic [RAM_ADDR_W-1:0] LAST_ROW = RAM_ADDR_W'(DEPTH - 1);
   localparam int TILE_ROWS = sk_pkg::ram_tile_rows(DEPTH, CODE_W);
   localparam int TILE_LOG = $clog2(sk_pkg::ram_tile_depth(DEPTH, CODE_W));
+  localparam int TURN_W = $clog2(sk_pkg::SCRUB_TURN + 1);
+  localparam logic [TURN_W-1:0] SCRUB_TURN = TURN_W'(sk_pkg::SCRUB_TURN);
+
+  typedef enum logic [1:0] {
+    SCRUB_IDLE   = 2'd0,
+    SCRUB_READ   = 2'd1,
+    SCRUB_DECODE = 2'd2,
+    SCRUB_WRITE  = 2'd3
+  } scrub_state_e;
 
   function automatic logic [TILE_ROWS-1:0] tile_row_enable(logic [RAM_ADDR_W-1:0] row);
     logic [TILE_ROWS-1:0] enable;
@@ -74,70 +69,115 @@ module sk_ecc_mem #(
 
   assign o_init_done = init_done_r;
 
-  // maintenance stage
-  // A request is registered in the first cycle it is shown and granted only
-  // from the register, so no logic of the requester reaches the macro pins.
-  // The requester holds a waiting request, so the stage always matches it.
-  logic stage_valid_r;
-  logic stage_write_r;
-  logic [RAM_ADDR_W-1:0] stage_row_r;
-  logic [CODE_W-1:0] stage_code_r;
-  logic [TILE_ROWS-1:0] stage_rows_r;
-  logic [CODE_W-1:0] mnt_code;
-
-  for (genvar word = 0; word < WORDS; word++) begin : g_enc
-    sk_secded_enc #(
-        .DATA_W(DATA_W)
-    ) u_enc (
-        .i_data(i_mnt_wdata[word*DATA_W+:DATA_W]),
-        .o_code(mnt_code[word*CW+:CW])
-    );
-  end
-
-  // port arbitration
-  // The grant takes the key read from a flop loaded a cycle ahead, because the
-  // key enable itself arrives late. A leaf column may be announced and not read.
+  // free cycles
+  // The key enable itself arrives late, so a free cycle is taken from a flop
+  // loaded a cycle ahead. A leaf column may be announced and not read.
   logic key_read_r;
-  logic mnt_grant;
-  logic mnt_write_grant;
-  logic mnt_read_grant;
+  logic free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) key_read_r <= 1'b0;
     else key_read_r <= i_key_re_next;
   end
 
-  assign mnt_grant = stage_valid_r && init_done_r && !key_read_r;
-  assign mnt_write_grant = mnt_grant && stage_write_r;
-  assign mnt_read_grant = mnt_grant && !stage_write_r;
-  assign o_mnt_ready = mnt_grant;
+  assign free = init_done_r && !key_read_r;
+
+  // command capture
+  logic cmd_hit;
+  logic image_load;
+  logic scrub_load;
+  logic [RAM_ADDR_W-1:0] cmd_row;
+  logic [CODE_W-1:0] cmd_code;
+
+  assign cmd_hit = i_mnt_cmd.valid && (i_mnt_cmd.mem_id == MEM_ID);
+  assign image_load = cmd_hit && !i_mnt_cmd.scrub;
+  assign scrub_load = cmd_hit && i_mnt_cmd.scrub;
+  assign cmd_row = RAM_ADDR_W'(i_mnt_cmd.row);
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_enc
+    sk_secded_enc #(
+        .DATA_W(DATA_W)
+    ) u_enc (
+        .i_data(i_mnt_cmd.data[word*DATA_W+:DATA_W]),
+        .o_code(cmd_code[word*CW+:CW])
+    );
+  end
+
+  // image entry
+  logic image_valid_r;
+  logic [RAM_ADDR_W-1:0] image_row_r;
+  logic [TILE_ROWS-1:0] image_rows_r;
+  logic [CODE_W-1:0] image_code_r;
+  sk_pkg::inj_t image_inj_r;
+  logic image_grant;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-      stage_write_r <= 1'b0;
-      stage_rows_r  <= '0;
-    end else begin
-      stage_valid_r <= i_mnt_valid && !mnt_grant;
-      stage_write_r <= i_mnt_write;
-      stage_rows_r  <= tile_row_enable(RAM_ADDR_W'(i_mnt_row));
-    end
+    if (!i_rst_n) image_valid_r <= 1'b0;
+    else if (image_load) image_valid_r <= 1'b1;
+    else if (image_grant) image_valid_r <= 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
-    stage_row_r  <= RAM_ADDR_W'(i_mnt_row);
-    stage_code_r <= mnt_code;
+    if (image_load) begin
+      image_row_r  <= cmd_row;
+      image_rows_r <= tile_row_enable(cmd_row);
+      image_code_r <= cmd_code;
+      image_inj_r  <= i_mnt_cmd.inj;
+    end
+  end
+
+  // scrub entry
+  scrub_state_e scrub_state_r;
+  scrub_state_e scrub_state_nxt;
+  logic [RAM_ADDR_W-1:0] scrub_row_r;
+  logic [TILE_ROWS-1:0] scrub_rows_r;
+  logic [CODE_W-1:0] scrub_code_r;
+  logic [TURN_W-1:0] turn_count_r;
+  logic [TURN_W-1:0] turn_count_nxt;
+  logic scrub_waiting;
+  logic scrub_turn;
+  logic scrub_grant;
+
+  assign scrub_waiting = (scrub_state_r == SCRUB_READ) || (scrub_state_r == SCRUB_WRITE);
+  assign scrub_turn = scrub_waiting && (turn_count_r == SCRUB_TURN);
+
+  always_ff @(posedge i_clk) begin
+    if (scrub_load) begin
+      scrub_row_r  <= cmd_row;
+      scrub_rows_r <= tile_row_enable(cmd_row);
+    end
+  end
+
+  // grants
+  logic read_grant;
+  logic write_back_grant;
+  logic mnt_grant;
+
+  assign image_grant = free && image_valid_r && !scrub_turn;
+  assign scrub_grant = free && scrub_waiting && (scrub_turn || !image_valid_r);
+  assign read_grant = scrub_grant && (scrub_state_r == SCRUB_READ);
+  assign write_back_grant = scrub_grant && (scrub_state_r == SCRUB_WRITE);
+  assign mnt_grant = image_grant || scrub_grant;
+
+  // scrub turn after SCRUB_TURN image writes
+  always_comb begin
+    turn_count_nxt = turn_count_r;
+    if (!scrub_waiting || scrub_grant) turn_count_nxt = '0;
+    else if (image_grant) turn_count_nxt = turn_count_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) turn_count_r <= '0;
+    else turn_count_r <= turn_count_nxt;
   end
 
   // injection
   logic [CODE_W-1:0] inj_flip;
 
-  assign o_inj_taken = i_inj_valid && mnt_write_grant;
-
   for (genvar bit_index = 0; bit_index < CODE_W; bit_index++) begin : g_inj
     localparam logic [sk_pkg::INJ_POS_W-1:0] POSITION = sk_pkg::INJ_POS_W'(bit_index);
-    assign inj_flip[bit_index] = o_inj_taken &&
-        ((i_inj_pos0 == POSITION) || (i_inj_two && (i_inj_pos1 == POSITION)));
+    assign inj_flip[bit_index] = image_inj_r.valid &&
+        ((image_inj_r.pos0 == POSITION) || (image_inj_r.two && (image_inj_r.pos1 == POSITION)));
   end
 
   // ram
@@ -150,7 +190,7 @@ module sk_ecc_mem #(
 
   always_comb begin
     ram_en = !init_done_r || i_key_re || mnt_grant;
-    ram_we = !init_done_r || mnt_write_grant;
+    ram_we = !init_done_r || image_grant || write_back_grant;
     if (!init_done_r) begin
       ram_addr = init_row_r;
       ram_rows = tile_row_enable(init_row_r);
@@ -158,10 +198,13 @@ module sk_ecc_mem #(
       ram_addr = RAM_ADDR_W'(i_key_row);
       ram_rows = tile_row_enable(RAM_ADDR_W'(i_key_row));
     end else begin
-      ram_addr = stage_row_r;
-      ram_rows = stage_rows_r & {TILE_ROWS{mnt_grant}};
+      ram_addr = image_grant ? image_row_r : scrub_row_r;
+      ram_rows = (image_rows_r & {TILE_ROWS{image_grant}}) |
+          (scrub_rows_r & {TILE_ROWS{scrub_grant}});
     end
-    ram_wdata = init_done_r ? (stage_code_r ^ inj_flip) : '0;
+    if (!init_done_r) ram_wdata = '0;
+    else if (image_grant) ram_wdata = image_code_r ^ inj_flip;
+    else ram_wdata = scrub_code_r;
   end
 
   sk_ram_1rw #(
@@ -177,8 +220,9 @@ module sk_ecc_mem #(
       .o_rdata     (ram_rdata)
   );
 
-  // decode, shared by key and maintenance reads
+  // decode, shared by key and scrub reads
   logic [ROW_DATA_W-1:0] read_data;
+  logic [CODE_W-1:0] read_code;
   logic [WORDS-1:0] read_corrected;
   logic [WORDS-1:0] read_uncorrectable;
 
@@ -188,6 +232,7 @@ module sk_ecc_mem #(
     ) u_dec (
         .i_code         (ram_rdata[word*CW+:CW]),
         .o_data         (read_data[word*DATA_W+:DATA_W]),
+        .o_code         (read_code[word*CW+:CW]),
         .o_corrected    (read_corrected[word]),
         .o_uncorrectable(read_uncorrectable[word])
     );
@@ -197,40 +242,82 @@ module sk_ecc_mem #(
   assign o_key_corrected = read_corrected;
   assign o_key_uncorrectable = read_uncorrectable;
 
-  // maintenance read return
-  logic mnt_read_r;
-  logic mnt_rvalid_r;
-  logic [ROW_DATA_W-1:0] mnt_rdata_r;
-  logic [WORDS-1:0] mnt_rcorrected_r;
-  logic [WORDS-1:0] mnt_runcorrectable_r;
+  // scrub outcome
+  // An image write to the scrubbed row after its read makes the corrected
+  // codeword stale, so the write-back is dropped. That includes a write in the
+  // cycle the outcome is decoded.
+  logic outcome_valid;
+  logic outcome_corrected;
+  logic outcome_uncorrectable;
+  logic row_overwritten;
+  logic scrub_freed;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mnt_read_r <= 1'b0;
-      mnt_rvalid_r <= 1'b0;
-      mnt_rcorrected_r <= '0;
-      mnt_runcorrectable_r <= '0;
-    end else begin
-      mnt_read_r   <= mnt_read_grant;
-      mnt_rvalid_r <= mnt_read_r;
-      if (mnt_read_r) begin
-        mnt_rcorrected_r <= read_corrected;
-        mnt_runcorrectable_r <= read_uncorrectable;
+  assign outcome_valid = scrub_state_r == SCRUB_DECODE;
+  assign outcome_uncorrectable = outcome_valid && (|read_uncorrectable);
+  assign outcome_corrected = outcome_valid && !(|read_uncorrectable) && (|read_corrected);
+  assign row_overwritten = image_grant && (image_row_r == scrub_row_r);
+
+  always_comb begin
+    scrub_state_nxt = scrub_state_r;
+    scrub_freed = 1'b0;
+    case (scrub_state_r)
+      SCRUB_IDLE: if (scrub_load) scrub_state_nxt = SCRUB_READ;
+      SCRUB_READ: if (read_grant) scrub_state_nxt = SCRUB_DECODE;
+      SCRUB_DECODE: begin
+        if (outcome_corrected && !row_overwritten) begin
+          scrub_state_nxt = SCRUB_WRITE;
+        end else begin
+          scrub_state_nxt = SCRUB_IDLE;
+          scrub_freed = 1'b1;
+        end
       end
-    end
+      SCRUB_WRITE: begin
+        if (write_back_grant || row_overwritten) begin
+          scrub_state_nxt = SCRUB_IDLE;
+          scrub_freed = 1'b1;
+        end
+      end
+      default: scrub_state_nxt = SCRUB_IDLE;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
-    if (mnt_read_r) mnt_rdata_r <= read_data;
+    if (!i_rst_n) scrub_state_r <= SCRUB_IDLE;
+    else scrub_state_r <= scrub_state_nxt;
   end
 
-  assign o_mnt_rvalid = mnt_rvalid_r;
-  assign o_mnt_rdata = mnt_rdata_r;
-  assign o_mnt_rcorrected = mnt_rcorrected_r;
-  assign o_mnt_runcorrectable = mnt_runcorrectable_r;
+  always_ff @(posedge i_clk) begin
+    if (outcome_valid) scrub_code_r <= read_code;
+  end
 
-  if (ROW_W < RAM_ADDR_W) begin : g_row_w_check
-    $error("ROW_W %0d cannot address %0d rows", ROW_W, DEPTH);
+  // status
+  sk_pkg::mnt_status_t status_r;
+  sk_pkg::mnt_status_t status_nxt;
+
+  always_comb begin
+    status_nxt.landed = image_grant;
+    status_nxt.scrub_corrected = outcome_corrected;
+    status_nxt.scrub_uncorrectable = outcome_uncorrectable;
+    status_nxt.scrub_freed = scrub_freed;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) status_r <= '0;
+    else status_r <= status_nxt;
+  end
+
+  assign o_mnt_status = status_r;
+
+  // the bus is wider than any one memory
+  logic unused_cmd;
+  assign unused_cmd = ^i_mnt_cmd;
+
+  if (ROW_W < RAM_ADDR_W || sk_pkg::ROW_W < RAM_ADDR_W) begin : g_row_w_check
+    $error("rows of %0d bits cannot address %0d rows", ROW_W, DEPTH);
+  end
+
+  if (ROW_DATA_W > sk_pkg::MAX_ROW_DATA_W) begin : g_data_w_check
+    $error("row of %0d bits does not fit the maintenance bus", ROW_DATA_W);
   end
 
   if (CODE_W > (1 << sk_pkg::INJ_POS_W)) begin : g_inj_check
@@ -238,52 +325,75 @@ module sk_ecc_mem #(
   end
 
 `ifndef SYNTHESIS
-  logic mnt_waiting;
-  logic [ROW_W+ROW_DATA_W:0] mnt_request;
+  // free cycles a waiting scrub entry has not been given
+  logic [31:0] scrub_passed_r;
 
-  assign mnt_waiting = i_mnt_valid && !o_mnt_ready;
-  // the data of a read request is not used, so only a write's data must hold
-  assign mnt_request = {i_mnt_write, i_mnt_row, i_mnt_write ? i_mnt_wdata : ROW_DATA_W'(0)};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !scrub_waiting || scrub_grant) scrub_passed_r <= '0;
+    else if (free) scrub_passed_r <= scrub_passed_r + 1;
+  end
 
   default clocking @(posedge i_clk);
   endclocking
 
+  a_image_entry_empty :
+  assert property (disable iff (!i_rst_n) image_load |-> !image_valid_r);
+
+  a_scrub_entry_empty :
+  assert property (disable iff (!i_rst_n) scrub_load |-> scrub_state_r == SCRUB_IDLE);
+
+  a_cmd_row_range :
+  assert property (disable iff (!i_rst_n) cmd_hit |-> 32'(i_mnt_cmd.row) < DEPTH);
+
+  a_inj_image_only :
+  assert property (disable iff (!i_rst_n) scrub_load |-> !i_mnt_cmd.inj.valid);
+
   a_no_key_during_init :
   assert property (disable iff (!i_rst_n) i_key_re |-> init_done_r);
-
-  a_one_user :
-  assert property (disable iff (!i_rst_n) !(i_key_re && mnt_grant));
 
   a_key_read_announced :
   assert property (disable iff (!i_rst_n) i_key_re |-> key_read_r);
 
-  a_mnt_held :
-  assert property (disable iff (!i_rst_n) mnt_waiting |=> i_mnt_valid && $stable(mnt_request));
-
   a_key_row_range :
   assert property (disable iff (!i_rst_n) i_key_re |-> 32'(i_key_row) < DEPTH);
 
-  a_mnt_row_range :
-  assert property (disable iff (!i_rst_n) i_mnt_valid |-> 32'(i_mnt_row) < DEPTH);
-
-  a_stage_matches_request :
-  assert property (disable iff (!i_rst_n) stage_valid_r |-> i_mnt_valid &&
-      stage_write_r == i_mnt_write && stage_row_r == RAM_ADDR_W'(i_mnt_row) &&
-      (!stage_write_r || stage_code_r == mnt_code));
+  a_one_user :
+  assert property (disable iff (!i_rst_n) !(i_key_re && mnt_grant) && !(image_grant && scrub_grant));
 
   a_row_enables_decoded :
   assert property (disable iff (!i_rst_n) ram_rows == (ram_en ? tile_row_enable(
       ram_addr
   ) : TILE_ROWS'(0)));
 
-  a_grant_from_stage :
-  assert property (disable iff (!i_rst_n) o_mnt_ready |-> $past(i_mnt_valid));
+  a_landed_after_write :
+  assert property (disable iff (!i_rst_n) o_mnt_status.landed |-> $past(free && image_valid_r));
 
-  a_read_return :
-  assert property (disable iff (!i_rst_n) mnt_read_grant |-> ##2 o_mnt_rvalid);
+  a_outcome_after_read :
+  assert property (disable iff (!i_rst_n)
+      o_mnt_status.scrub_corrected || o_mnt_status.scrub_uncorrectable |-> $past(
+      read_grant, 2
+  ) && !(o_mnt_status.scrub_corrected && o_mnt_status.scrub_uncorrectable));
 
-  a_return_after_read :
-  assert property (disable iff (!i_rst_n) o_mnt_rvalid |-> $past(mnt_read_grant, 2));
+  a_freed_after_entry :
+  assert property (disable iff (!i_rst_n) o_mnt_status.scrub_freed |-> $past(
+      scrub_state_r != SCRUB_IDLE
+  ) && scrub_state_r == SCRUB_IDLE);
+
+  a_uncorrectable_freed :
+  assert property (disable iff (!i_rst_n)
+      o_mnt_status.scrub_uncorrectable |-> o_mnt_status.scrub_freed);
+
+  a_no_write_back_after_uncorrectable :
+  assert property (disable iff (!i_rst_n) outcome_valid && (|read_uncorrectable) |=>
+      scrub_state_r == SCRUB_IDLE);
+
+  a_write_back_after_corrected :
+  assert property (disable iff (!i_rst_n) scrub_state_r == SCRUB_WRITE |-> $past(
+      scrub_state_r == SCRUB_WRITE || outcome_corrected
+  ));
+
+  a_scrub_turn_bound :
+  assert property (disable iff (!i_rst_n) scrub_passed_r <= sk_pkg::SCRUB_TURN);
 
   a_init_done_held :
   assert property (disable iff (!i_rst_n) o_init_done |=> o_init_done);

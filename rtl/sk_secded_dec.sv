@@ -4,6 +4,7 @@ module sk_secded_dec #(
 ) (
     input  logic [    CW-1:0] i_code,
     output logic [DATA_W-1:0] o_data,
+    output logic [    CW-1:0] o_code,
     output logic              o_corrected,
     output logic              o_uncorrectable
 );
@@ -42,6 +43,8 @@ module sk_secded_dec #(
   logic parity_error;
   logic position_valid;
   logic [DATA_W-1:0] flip;
+  logic [CHECK_W-1:0] check_flip;
+  logic parity_flip;
 
   assign data = i_code[DATA_W-1:0];
   assign stored_check = i_code[DATA_W+:CHECK_W];
@@ -63,7 +66,16 @@ module sk_secded_dec #(
     assign flip[i] = parity_error && (syndrome == POSITION);
   end
 
+  // a lone check or parity bit in error is corrected in the codeword only
+  for (genvar j = 0; j < CHECK_W; j++) begin : g_check_flip
+    localparam logic [CHECK_W-1:0] POSITION = CHECK_W'(1 << j);
+    assign check_flip[j] = parity_error && (syndrome == POSITION);
+  end
+
+  assign parity_flip = parity_error && (syndrome == '0);
+
   assign o_data = data ^ flip;
+  assign o_code = {i_code[CW-1] ^ parity_flip, stored_check ^ check_flip, o_data};
   assign o_corrected = parity_error && position_valid;
   assign o_uncorrectable = parity_error ? !position_valid : (syndrome != '0);
 

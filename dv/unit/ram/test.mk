@@ -29,7 +29,8 @@ endef
 $(eval $(call ram_1r1w_test,32,74))
 $(eval $(call ram_1r1w_test,1024,74))
 
-# sk_ecc_mem: flops, two 256x256 row tiles, four words to a row
+# sk_ecc_mem: flops, two 256x256 row tiles, four words to a row (the action
+# memory); each point starts from random state and answers to its own memory ID
 define ecc_mem_test
 $(eval $(call cocotb_test,ecc_mem_$(1)))
 ecc_mem_$(1)_TOP := sk_ecc_mem
@@ -37,11 +38,12 @@ ecc_mem_$(1)_MODULE := test_ecc_mem
 ecc_mem_$(1)_FILES := $(ECC_MEM_FILES)
 ecc_mem_$(1)_PARAMS := $(2)
 ecc_mem_$(1)_PYPATH := dv/unit/ram dv/unit/ecc
+ecc_mem_$(1)_SIM_FLAGS = $$(call SIM_RANDOM_INIT,sk_ecc_mem)
 endef
 
-$(eval $(call ecc_mem_test,64x46,DEPTH=64 DATA_W=46))
-$(eval $(call ecc_mem_test,512x46,DEPTH=512 DATA_W=46))
-$(eval $(call ecc_mem_test,256x4x29,DEPTH=256 DATA_W=29 WORDS=4))
+$(eval $(call ecc_mem_test,64x46,DEPTH=64 DATA_W=46 MEM_ID=5))
+$(eval $(call ecc_mem_test,512x46,DEPTH=512 DATA_W=46 MEM_ID=58))
+$(eval $(call ecc_mem_test,256x4x29,DEPTH=256 DATA_W=29 WORDS=4 MEM_ID=64))
 
 # sk_fifo at a depth that is no power of two
 define fifo_test
