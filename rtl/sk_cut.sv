@@ -21,10 +21,8 @@ module sk_cut
     output pointer_t                      o_next_pointer,
     output logic        [CUT_INDEX_W-1:0] o_index,
     output logic                          o_error,
-    input  mnt_req_t                      i_mnt_req,
-    output mnt_rsp_t                      o_mnt_rsp,
-    input  inj_t                          i_inj,
-    output logic                          o_inj_taken,
+    input  mnt_cmd_t                      i_mnt_cmd,
+    output mnt_status_t                   o_mnt_status,
     output ecc_report_t                   o_report,
     output logic                          o_init_done
 );
@@ -84,10 +82,8 @@ module sk_cut
       .i_key_row          (row),
       .o_key_rdata        (rdata),
       .o_key_uncorrectable(uncorrectable),
-      .i_mnt_req          (i_mnt_req),
-      .o_mnt_rsp          (o_mnt_rsp),
-      .i_inj              (i_inj),
-      .o_inj_taken        (o_inj_taken),
+      .i_mnt_cmd          (i_mnt_cmd),
+      .o_mnt_status       (o_mnt_status),
       .o_report           (o_report)
   );
 

@@ -17,10 +17,8 @@ module sk_leaf
     input  level_e       i_next_level,
     input  logic         i_error,
     output tree_result_t o_result,
-    input  mnt_req_t     i_mnt_req     [LEAF_SIZE],
-    output mnt_rsp_t     o_mnt_rsp     [LEAF_SIZE],
-    input  inj_t         i_inj         [LEAF_SIZE],
-    output logic         o_inj_taken   [LEAF_SIZE],
+    input  mnt_cmd_t     i_mnt_cmd,
+    output mnt_status_t  o_mnt_status  [LEAF_SIZE],
     output ecc_report_t  o_report      [LEAF_SIZE],
     output logic         o_init_done
 );
@@ -56,7 +54,7 @@ module sk_leaf
     end
   end
 
-  // A key's next read blocks the maintenance grant of every column, whatever
+  // A key's next read takes the free cycle of every column, whatever
   // the leaf's first slot and count, to keep the column decode off the split
   // compare path. The slot left free by admission still reaches every column.
   logic act_next;
@@ -82,10 +80,8 @@ module sk_leaf
         .i_key_row          (column_row[column]),
         .o_key_rdata        (rdata[column]),
         .o_key_uncorrectable(column_uncorrectable[column]),
-        .i_mnt_req          (i_mnt_req[column]),
-        .o_mnt_rsp          (o_mnt_rsp[column]),
-        .i_inj              (i_inj[column]),
-        .o_inj_taken        (o_inj_taken[column]),
+        .i_mnt_cmd          (i_mnt_cmd),
+        .o_mnt_status       (o_mnt_status[column]),
         .o_report           (o_report[column])
     );
   end

@@ -12,10 +12,8 @@ module sk_merge
     // verilator lint_on UNUSEDSIGNAL
     input  tree_result_t   i_tree_result [MAX_TREES],
     input  spill_result_t  i_spill_result,
-    input  mnt_req_t       i_mnt_req,
-    output mnt_rsp_t       o_mnt_rsp,
-    input  inj_t           i_inj,
-    output logic           o_inj_taken,
+    input  mnt_cmd_t       i_mnt_cmd,
+    output mnt_status_t    o_mnt_status,
     output ecc_report_t    o_report,
     output logic           o_init_done,
     output logic           o_push,
@@ -157,6 +155,41 @@ module sk_merge
     end
   end
 
+  // maintenance bus, two stages to the action memory
+  mnt_cmd_t mnt_entry_r;
+  mnt_cmd_t mnt_slot_r;
+  mnt_status_t mnt_status_r;
+  logic mnt_entry_nxt;
+
+  assign mnt_entry_nxt = i_mnt_cmd.valid && (i_mnt_cmd.mem_id == MEM_ID_ACTION);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mnt_entry_r.valid <= 1'b0;
+      mnt_slot_r.valid  <= 1'b0;
+    end else begin
+      mnt_entry_r.valid <= mnt_entry_nxt;
+      mnt_slot_r.valid  <= mnt_entry_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mnt_entry_nxt) begin
+      mnt_entry_r.scrub  <= i_mnt_cmd.scrub;
+      mnt_entry_r.mem_id <= i_mnt_cmd.mem_id;
+      mnt_entry_r.row    <= i_mnt_cmd.row;
+      mnt_entry_r.inj    <= i_mnt_cmd.inj;
+      mnt_entry_r.data   <= i_mnt_cmd.data;
+    end
+    if (mnt_entry_r.valid) begin
+      mnt_slot_r.scrub  <= mnt_entry_r.scrub;
+      mnt_slot_r.mem_id <= mnt_entry_r.mem_id;
+      mnt_slot_r.row    <= mnt_entry_r.row;
+      mnt_slot_r.inj    <= mnt_entry_r.inj;
+      mnt_slot_r.data   <= mnt_entry_r.data;
+    end
+  end
+
   // stage 34: action address
   logic action_read;
   logic [ACTION_ROW_BITS-1:0] action_row;
@@ -167,50 +200,33 @@ module sk_merge
   logic [ACTION_ROW_DATA_W-1:0] action_rdata;
   logic [ACTION_WORDS-1:0] action_corrected;
   logic [ACTION_WORDS-1:0] action_uncorrectable;
-  logic mnt_ready;
-  logic mnt_rvalid;
-  logic [ACTION_ROW_DATA_W-1:0] mnt_rdata;
-  logic [ACTION_WORDS-1:0] mnt_rcorrected;
-  logic [ACTION_WORDS-1:0] mnt_runcorrectable;
+  mnt_status_t mnt_status;
 
   sk_ecc_mem #(
       .DEPTH (ACTION_DEPTH),
       .DATA_W(ACTION_DATA_W),
-      .WORDS (ACTION_WORDS)
+      .WORDS (ACTION_WORDS),
+      .MEM_ID(MEM_ID_ACTION)
   ) u_action_mem (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .o_init_done         (o_init_done),
-      .i_key_re            (action_read),
-      .i_key_re_next       (read34_nxt),
-      .i_key_row           (action_row),
-      .o_key_rdata         (action_rdata),
-      .o_key_corrected     (action_corrected),
-      .o_key_uncorrectable (action_uncorrectable),
-      .i_mnt_valid         (i_mnt_req.valid),
-      .o_mnt_ready         (mnt_ready),
-      .i_mnt_write         (i_mnt_req.write),
-      .i_mnt_row           (i_mnt_req.row[ACTION_ROW_BITS-1:0]),
-      .i_mnt_wdata         (i_mnt_req.data[ACTION_ROW_DATA_W-1:0]),
-      .o_mnt_rvalid        (mnt_rvalid),
-      .o_mnt_rdata         (mnt_rdata),
-      .o_mnt_rcorrected    (mnt_rcorrected),
-      .o_mnt_runcorrectable(mnt_runcorrectable),
-      .i_inj_valid         (i_inj.valid),
-      .i_inj_pos0          (i_inj.pos0),
-      .i_inj_pos1          (i_inj.pos1),
-      .i_inj_two           (i_inj.two),
-      .o_inj_taken         (o_inj_taken)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_init_done        (o_init_done),
+      .i_key_re           (action_read),
+      .i_key_re_next      (read34_nxt),
+      .i_key_row          (action_row),
+      .o_key_rdata        (action_rdata),
+      .o_key_corrected    (action_corrected),
+      .o_key_uncorrectable(action_uncorrectable),
+      .i_mnt_cmd          (mnt_slot_r),
+      .o_mnt_status       (mnt_status)
   );
 
-  always_comb begin
-    o_mnt_rsp = '0;
-    o_mnt_rsp.ready = mnt_ready;
-    o_mnt_rsp.rvalid = mnt_rvalid;
-    o_mnt_rsp.rcorrected = mnt_rcorrected;
-    o_mnt_rsp.runcorrectable = mnt_runcorrectable;
-    o_mnt_rsp.rdata[ACTION_ROW_DATA_W-1:0] = mnt_rdata;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mnt_status_r <= '0;
+    else mnt_status_r <= mnt_status;
   end
+
+  assign o_mnt_status = mnt_status_r;
 
   logic read35_r;
   logic [ACTION_ROW_BITS-1:0] row35_r;
@@ -355,6 +371,24 @@ module sk_merge
 
   a_report_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> $past(read35_r));
+
+  a_mnt_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mnt_entry_nxt |-> ##2 mnt_slot_r == $past(
+      i_mnt_cmd, 2
+  ));
+
+  a_mnt_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mnt_slot_r.valid |-> $past(
+      mnt_entry_nxt, 2
+  ));
+
+  a_mnt_row_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mnt_entry_nxt |-> 32'(i_mnt_cmd.row) < ACTION_DEPTH);
+
+  a_status_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_status == $past(mnt_status));
 
   a_winner_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,16 +10,14 @@ module sk_tree
     input  logic         i_rst_n,
     // the tree taps a few stages of the key line and ignores the region of its descriptor
     // verilator lint_off UNUSEDSIGNAL
-    input  line_t        i_line     [  LATENCY],
+    input  line_t        i_line      [  LATENCY],
     input  descriptor_t  i_desc,
     input  descriptor_t  i_next_desc,
     // verilator lint_on UNUSEDSIGNAL
     output tree_result_t o_result,
-    input  mnt_req_t     i_mnt_req  [TREE_MEMS],
-    output mnt_rsp_t     o_mnt_rsp  [TREE_MEMS],
-    input  inj_t         i_inj      [TREE_MEMS],
-    output logic         o_inj_taken[TREE_MEMS],
-    output ecc_report_t  o_report   [TREE_MEMS],
+    input  mnt_cmd_t     i_mnt_cmd,
+    output mnt_status_t  o_mnt_status[TREE_MEMS],
+    output ecc_report_t  o_report    [TREE_MEMS],
     output logic         o_init_done
 );
 
@@ -30,6 +28,69 @@ module sk_tree
   localparam logic [MEM_ID_W-1:0] MEM_ID_BASE = MEM_ID_W'(TREE_INDEX * TREE_MEMS);
 
   localparam pointer_t POINTER_NONE = '{level: LEVEL_NONE, default: '0};
+  localparam int LOCAL_W = $clog2(TREE_MEMS);
+  localparam int PIPE_W = MEM_ID_W - LOCAL_W;
+  localparam logic [PIPE_W-1:0] PIPELINE = PIPE_W'(TREE_INDEX);
+  localparam logic [LOCAL_W-1:0] LOCAL_BACK = LOCAL_W'(LOCAL_SPLIT0 + 3);
+  localparam int LOCAL_END = LOCAL_LEAF0 + LEAF_SIZE;
+
+  // maintenance bus entry, for this pipeline only
+  mnt_cmd_t mnt_entry_r;
+  logic     mnt_entry_nxt;
+
+  assign mnt_entry_nxt = i_mnt_cmd.valid && (i_mnt_cmd.mem_id[MEM_ID_W-1:LOCAL_W] == PIPELINE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mnt_entry_r.valid <= 1'b0;
+    else mnt_entry_r.valid <= mnt_entry_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mnt_entry_nxt) begin
+      mnt_entry_r.scrub  <= i_mnt_cmd.scrub;
+      mnt_entry_r.mem_id <= i_mnt_cmd.mem_id;
+      mnt_entry_r.row    <= i_mnt_cmd.row;
+      mnt_entry_r.inj    <= i_mnt_cmd.inj;
+      mnt_entry_r.data   <= i_mnt_cmd.data;
+    end
+  end
+
+  // second stage in two copies, placed by the front and the back memories
+  mnt_cmd_t    mnt_front_r;
+  mnt_cmd_t    mnt_back_r;
+  logic        mnt_front_nxt;
+  logic        mnt_back_nxt;
+  mnt_status_t mnt_status    [TREE_MEMS];
+
+  assign mnt_front_nxt = mnt_entry_r.valid && (mnt_entry_r.mem_id[LOCAL_W-1:0] < LOCAL_BACK);
+  assign mnt_back_nxt  = mnt_entry_r.valid && (mnt_entry_r.mem_id[LOCAL_W-1:0] >= LOCAL_BACK);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mnt_front_r.valid <= 1'b0;
+      mnt_back_r.valid  <= 1'b0;
+    end else begin
+      mnt_front_r.valid <= mnt_front_nxt;
+      mnt_back_r.valid  <= mnt_back_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mnt_front_nxt) begin
+      mnt_front_r.scrub  <= mnt_entry_r.scrub;
+      mnt_front_r.mem_id <= mnt_entry_r.mem_id;
+      mnt_front_r.row    <= mnt_entry_r.row;
+      mnt_front_r.inj    <= mnt_entry_r.inj;
+      mnt_front_r.data   <= mnt_entry_r.data;
+    end
+    if (mnt_back_nxt) begin
+      mnt_back_r.scrub  <= mnt_entry_r.scrub;
+      mnt_back_r.mem_id <= mnt_entry_r.mem_id;
+      mnt_back_r.row    <= mnt_entry_r.row;
+      mnt_back_r.inj    <= mnt_entry_r.inj;
+      mnt_back_r.data   <= mnt_entry_r.data;
+    end
+  end
 
   logic     [SPLIT_LEVELS+2:0] level_init_done;
 
@@ -89,10 +150,8 @@ module sk_tree
         .o_next_pointer(cut_next_pointer[level+1]),
         .o_index       (cut_index[level+1]),
         .o_error       (cut_error[level+1]),
-        .i_mnt_req     (i_mnt_req[LOCAL]),
-        .o_mnt_rsp     (o_mnt_rsp[LOCAL]),
-        .i_inj         (i_inj[LOCAL]),
-        .o_inj_taken   (o_inj_taken[LOCAL]),
+        .i_mnt_cmd     (mnt_front_r),
+        .o_mnt_status  (mnt_status[LOCAL]),
         .o_report      (o_report[LOCAL]),
         .o_init_done   (level_init_done[level])
     );
@@ -127,33 +186,24 @@ module sk_tree
         .o_pointer     (split_pointer[level+1]),
         .o_next_pointer(split_next_pointer[level+1]),
         .o_error       (split_error[level+1]),
-        .i_mnt_req     (i_mnt_req[LOCAL]),
-        .o_mnt_rsp     (o_mnt_rsp[LOCAL]),
-        .i_inj         (i_inj[LOCAL]),
-        .o_inj_taken   (o_inj_taken[LOCAL]),
+        .i_mnt_cmd     ((LOCAL < int'(LOCAL_BACK)) ? mnt_front_r : mnt_back_r),
+        .o_mnt_status  (mnt_status[LOCAL]),
         .o_report      (o_report[LOCAL]),
         .o_init_done   (level_init_done[2+level])
     );
   end
 
   // leaf
-  mnt_req_t    leaf_mnt_req  [LEAF_SIZE];
-  mnt_rsp_t    leaf_mnt_rsp  [LEAF_SIZE];
-  inj_t        leaf_inj      [LEAF_SIZE];
-  logic        leaf_inj_taken[LEAF_SIZE];
-  ecc_report_t leaf_report   [LEAF_SIZE];
+  mnt_status_t leaf_status[LEAF_SIZE];
+  ecc_report_t leaf_report[LEAF_SIZE];
 
   for (genvar column = 0; column < TREE_MEMS - LOCAL_LEAF0; column++) begin : g_leaf_port
     if (column < LEAF_SIZE) begin : g_column
-      assign leaf_mnt_req[column] = i_mnt_req[LOCAL_LEAF0+column];
-      assign leaf_inj[column] = i_inj[LOCAL_LEAF0+column];
-      assign o_mnt_rsp[LOCAL_LEAF0+column] = leaf_mnt_rsp[column];
-      assign o_inj_taken[LOCAL_LEAF0+column] = leaf_inj_taken[column];
-      assign o_report[LOCAL_LEAF0+column] = leaf_report[column];
+      assign mnt_status[LOCAL_LEAF0+column] = leaf_status[column];
+      assign o_report[LOCAL_LEAF0+column]   = leaf_report[column];
     end else begin : g_absent
-      assign o_mnt_rsp[LOCAL_LEAF0+column] = '0;
-      assign o_inj_taken[LOCAL_LEAF0+column] = 1'b0;
-      assign o_report[LOCAL_LEAF0+column] = '0;
+      assign mnt_status[LOCAL_LEAF0+column] = '0;
+      assign o_report[LOCAL_LEAF0+column]   = '0;
     end
   end
 
@@ -171,15 +221,29 @@ module sk_tree
       .i_next_level  (split_next_pointer[SPLIT_LEVELS].level),
       .i_error       (split_error[SPLIT_LEVELS]),
       .o_result      (o_result),
-      .i_mnt_req     (leaf_mnt_req),
-      .o_mnt_rsp     (leaf_mnt_rsp),
-      .i_inj         (leaf_inj),
-      .o_inj_taken   (leaf_inj_taken),
+      .i_mnt_cmd     (mnt_back_r),
+      .o_mnt_status  (leaf_status),
       .o_report      (leaf_report),
       .o_init_done   (level_init_done[SPLIT_LEVELS+2])
   );
 
   assign o_init_done = &level_init_done;
+
+  // status return
+  mnt_status_t mnt_status_r[TREE_MEMS];
+
+  for (genvar local_index = 0; local_index < TREE_MEMS; local_index++) begin : g_status
+    if (local_index < LOCAL_END) begin : g_present
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) mnt_status_r[local_index] <= '0;
+        else mnt_status_r[local_index] <= mnt_status[local_index];
+      end
+    end else begin : g_absent
+      assign mnt_status_r[local_index] = '0;
+    end
+  end
+
+  assign o_mnt_status = mnt_status_r;
 
   if (TREE_INDEX < 0 || TREE_INDEX >= TREES || TREES > MAX_TREES) begin : g_index_check
     $error("tree index %0d outside %0d pipelines", TREE_INDEX, TREES);
@@ -212,6 +276,50 @@ module sk_tree
   a_reads_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_line[STAGE_CUT0].valid |-> o_init_done);
+
+  logic mnt_own;
+  logic own_front;
+  logic own_back;
+
+  assign mnt_own   = i_mnt_cmd.valid && (i_mnt_cmd.mem_id[MEM_ID_W-1:LOCAL_W] == PIPELINE);
+  assign own_front = mnt_own && (i_mnt_cmd.mem_id[LOCAL_W-1:0] < LOCAL_BACK);
+  assign own_back  = mnt_own && (i_mnt_cmd.mem_id[LOCAL_W-1:0] >= LOCAL_BACK);
+
+  a_mnt_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mnt_own |-> 32'(i_mnt_cmd.mem_id[LOCAL_W-1:0]) < LOCAL_END);
+
+  a_mnt_front_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_front |-> ##2 mnt_front_r == $past(
+      i_mnt_cmd, 2
+  ) && !mnt_back_r.valid);
+
+  a_mnt_back_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_back |-> ##2 mnt_back_r == $past(
+      i_mnt_cmd, 2
+  ) && !mnt_front_r.valid);
+
+  a_mnt_front_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mnt_front_r.valid |-> $past(
+      own_front, 2
+  ));
+
+  a_mnt_back_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mnt_back_r.valid |-> $past(own_back, 2));
+
+  for (genvar local_index = 0; local_index < TREE_MEMS; local_index++) begin : g_status_check
+    if (local_index < LOCAL_END) begin : g_present
+      mnt_status_t slot_status;
+
+      assign slot_status = mnt_status[local_index];
+
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_status[local_index] == $past(
+          slot_status
+      ));
+    end else begin : g_absent
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_status[local_index] == '0);
+    end
+  end
 `endif
 
 endmodule

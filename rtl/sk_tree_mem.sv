@@ -14,18 +14,11 @@ module sk_tree_mem
     input  logic        [ROW_BITS-1:0] i_key_row,
     output logic        [  DATA_W-1:0] o_key_rdata,
     output logic                       o_key_uncorrectable,
-    input  mnt_req_t                   i_mnt_req,
-    output mnt_rsp_t                   o_mnt_rsp,
-    input  inj_t                       i_inj,
-    output logic                       o_inj_taken,
+    input  mnt_cmd_t                   i_mnt_cmd,
+    output mnt_status_t                o_mnt_status,
     output ecc_report_t                o_report
 );
 
-  logic              mnt_ready;
-  logic              mnt_rvalid;
-  logic [DATA_W-1:0] mnt_rdata;
-  logic              mnt_rcorrected;
-  logic              mnt_runcorrectable;
   logic [DATA_W-1:0] key_rdata;
   logic              key_corrected;
   logic              key_uncorrectable;
@@ -33,42 +26,21 @@ module sk_tree_mem
   sk_ecc_mem #(
       .DEPTH (DEPTH),
       .DATA_W(DATA_W),
-      .WORDS (1)
+      .WORDS (1),
+      .MEM_ID(MEM_ID)
   ) u_mem (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .o_init_done         (o_init_done),
-      .i_key_re            (i_key_re),
-      .i_key_re_next       (i_key_re_next),
-      .i_key_row           (i_key_row),
-      .o_key_rdata         (key_rdata),
-      .o_key_corrected     (key_corrected),
-      .o_key_uncorrectable (key_uncorrectable),
-      .i_mnt_valid         (i_mnt_req.valid),
-      .o_mnt_ready         (mnt_ready),
-      .i_mnt_write         (i_mnt_req.write),
-      .i_mnt_row           (i_mnt_req.row[ROW_BITS-1:0]),
-      .i_mnt_wdata         (i_mnt_req.data[DATA_W-1:0]),
-      .o_mnt_rvalid        (mnt_rvalid),
-      .o_mnt_rdata         (mnt_rdata),
-      .o_mnt_rcorrected    (mnt_rcorrected),
-      .o_mnt_runcorrectable(mnt_runcorrectable),
-      .i_inj_valid         (i_inj.valid),
-      .i_inj_pos0          (i_inj.pos0),
-      .i_inj_pos1          (i_inj.pos1),
-      .i_inj_two           (i_inj.two),
-      .o_inj_taken         (o_inj_taken)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_init_done        (o_init_done),
+      .i_key_re           (i_key_re),
+      .i_key_re_next      (i_key_re_next),
+      .i_key_row          (i_key_row),
+      .o_key_rdata        (key_rdata),
+      .o_key_corrected    (key_corrected),
+      .o_key_uncorrectable(key_uncorrectable),
+      .i_mnt_cmd          (i_mnt_cmd),
+      .o_mnt_status       (o_mnt_status)
   );
-
-  // maintenance response
-  always_comb begin
-    o_mnt_rsp = '0;
-    o_mnt_rsp.ready = mnt_ready;
-    o_mnt_rsp.rvalid = mnt_rvalid;
-    o_mnt_rsp.rcorrected[0] = mnt_rcorrected;
-    o_mnt_rsp.runcorrectable[0] = mnt_runcorrectable;
-    o_mnt_rsp.rdata[DATA_W-1:0] = mnt_rdata;
-  end
 
   // key read status
   logic                       read_r;
@@ -118,7 +90,7 @@ module sk_tree_mem
 
   a_mnt_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mnt_req.valid |-> 32'(i_mnt_req.row) < DEPTH);
+      i_mnt_cmd.valid && i_mnt_cmd.mem_id == MEM_ID |-> 32'(i_mnt_cmd.row) < DEPTH);
 `endif
 
 endmodule

@@ -53,16 +53,9 @@ module sk_front_tb
     output logic [EPOCH_W-1:0] o_drain_oldest,
     output logic [EPOCH_W-1:0] o_drain_root_epoch,
 
-    output logic                         o_mem_init_done,
-    input  logic                         i_mnt_valid,
-    output logic                         o_mnt_ready,
-    input  logic [                 15:0] i_mnt_row,
-    input  logic [ACTION_ROW_DATA_W-1:0] i_mnt_wdata,
-    input  logic                         i_inj_valid,
-    input  logic                         i_inj_two,
-    input  logic [        INJ_POS_W-1:0] i_inj_pos0,
-    input  logic [        INJ_POS_W-1:0] i_inj_pos1,
-    output logic                         o_inj_taken,
+    output logic                           o_mem_init_done,
+    input  logic [   $bits(mnt_cmd_t)-1:0] i_mnt_cmd,
+    output logic [$bits(mnt_status_t)-1:0] o_mnt_status,
 
     output logic                o_report_valid,
     output logic                o_report_uncorrectable,
@@ -223,26 +216,12 @@ module sk_front_tb
     spill_result.action = action_t'({key.vlan, key.protocol, key.ingress_port, key.tcp_flags[1]});
   end
 
-  mnt_req_t mnt_req;
-  mnt_rsp_t mnt_rsp;
-  inj_t inj;
+  mnt_status_t mnt_status;
   ecc_report_t report;
   logic result_push;
   result_t result;
   result_events_t events;
   stats_event_t stats;
-
-  always_comb begin
-    mnt_req = '0;
-    mnt_req.valid = i_mnt_valid;
-    mnt_req.write = 1'b1;
-    mnt_req.row = i_mnt_row;
-    mnt_req.data[ACTION_ROW_DATA_W-1:0] = i_mnt_wdata;
-    inj.valid = i_inj_valid;
-    inj.two = i_inj_two;
-    inj.pos0 = i_inj_pos0;
-    inj.pos1 = i_inj_pos1;
-  end
 
   sk_merge #(
       .TREES(TREES),
@@ -253,10 +232,8 @@ module sk_front_tb
       .i_line        (line),
       .i_tree_result (tree_result),
       .i_spill_result(spill_result),
-      .i_mnt_req     (mnt_req),
-      .o_mnt_rsp     (mnt_rsp),
-      .i_inj         (inj),
-      .o_inj_taken   (o_inj_taken),
+      .i_mnt_cmd     (mnt_cmd_t'(i_mnt_cmd)),
+      .o_mnt_status  (mnt_status),
       .o_report      (report),
       .o_init_done   (mem_init_done),
       .o_push        (result_push),
@@ -289,7 +266,7 @@ module sk_front_tb
     o_drain_oldest = drain.oldest_epoch;
     o_drain_root_epoch = drain.root_epoch;
     o_mem_init_done = mem_init_done;
-    o_mnt_ready = mnt_rsp.ready;
+    o_mnt_status = mnt_status;
     o_report_valid = report.valid;
     o_report_uncorrectable = report.uncorrectable;
     o_report_row = report.row;

@@ -9,7 +9,7 @@ $(eval $(call cocotb_test,$(1)))
 $(1)_TOP := sk_front_tb
 $(1)_MODULE := test_front
 $(1)_FILES := $(FRONT_FILES)
-$(1)_PYPATH := dv/unit/front
+$(1)_PYPATH := dv/unit/front dv/unit/tree
 $(1)_PARAMS := $(2)
 endef
 

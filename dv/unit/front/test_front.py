@@ -17,6 +17,7 @@ from front_model import (
     Result,
     pack_key,
 )
+from mem_bank import CORRECTED, FREED, LANDED, MEM_IDS, UNCORRECTABLE, pack_command
 
 CLOCK_PS = 2354
 MAX_PROFILES = 64
@@ -25,14 +26,17 @@ MAX_PROFILES = 64
 REPORT_DELAY = 36
 EVENT_DELAY = 37
 
+# maintenance bus to the action memory's slot and its status back
+MNT_CMD_DELAY = 2
+MNT_STATUS_DELAY = 2
+
 PULSE_INPUTS = {
     "i_desc_write_valid": 0,
     "i_default_write_valid": 0,
     "i_fail_write_valid": 0,
     "i_point_valid": 0,
     "i_apply_valid": 0,
-    "i_mnt_valid": 0,
-    "i_inj_valid": 0,
+    "i_mnt_cmd": 0,
 }
 
 HELD_INPUTS = {
@@ -57,11 +61,6 @@ HELD_INPUTS = {
     "i_apply_mask": 0,
     "i_apply_epoch": 0,
     "i_query_profile": 0,
-    "i_mnt_row": 0,
-    "i_mnt_wdata": 0,
-    "i_inj_two": 0,
-    "i_inj_pos0": 0,
-    "i_inj_pos1": 0,
 }
 
 
@@ -98,6 +97,7 @@ class FrontBench:
         self.last_pop = -1
         self.pending_reports = {}
         self.pending_events = {}
+        self.pending_status = {}
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -247,6 +247,7 @@ class FrontBench:
         self.check_drain()
         self.check_reports()
         self.check_events()
+        self.check_status()
 
     def check_register_reads(self):
         dut = self.dut
@@ -352,6 +353,14 @@ class FrontBench:
         )
         self.seen["report"] += 1
 
+    def check_status(self):
+        got = int(self.dut.o_mnt_status.value)
+        want = self.pending_status.pop(self.cycle, 0)
+        self.check(got == want, f"action memory status {got:04b}, expected {want:04b}")
+        for name, bit in (("landed", LANDED), ("scrub_freed", FREED)):
+            if got & want & bit:
+                self.seen[name] += 1
+
     def check_events(self):
         dut = self.dut
         outcome = self.pending_events.pop(self.cycle, None)
@@ -397,8 +406,24 @@ class FrontBench:
                 return
         raise AssertionError("action memory initialization did not end")
 
+    async def send(self, command):
+        """Drives one bus command in the next cycle and returns that cycle."""
+        self.schedule(self.cycle + 1, {"i_mnt_cmd": command})
+        await self.tick()
+        return self.cycle
+
+    async def send_decoy(self, row):
+        """A command for another memory, which the action memory must ignore."""
+        rng = self.rng
+        mem_id = rng.choice([other for other in range(MEM_IDS) if other != MEM_ID_ACTION])
+        scrub = rng.random() < 0.3
+        data = rng.getrandbits(ACTION_WORDS * ACTION_DATA_W)
+        await self.send(pack_command(mem_id, row, data, scrub=scrub))
+
     async def write_action_rows(self, rows, flips=None):
-        """Writes random actions to the given rows through the maintenance port."""
+        """Writes random actions to the given rows through the maintenance bus.
+        No key reads the memory meanwhile, so every row is written in its first
+        cycle in the image entry."""
         flips = flips or {}
         for row in rows:
             words = [self.rng.getrandbits(ACTION_DATA_W) for _ in range(ACTION_WORDS)]
@@ -406,24 +431,33 @@ class FrontBench:
             for index, value in enumerate(words):
                 packed |= value << (index * ACTION_DATA_W)
             row_flips = flips.get(row, ())
-            inputs = {"i_mnt_valid": 1, "i_mnt_row": row, "i_mnt_wdata": packed}
-            if row_flips:
-                inputs.update(
-                    {
-                        "i_inj_valid": 1,
-                        "i_inj_two": int(len(row_flips) == 2),
-                        "i_inj_pos0": row_flips[0],
-                        "i_inj_pos1": row_flips[-1],
-                    }
-                )
-            while True:
-                self.schedule(self.cycle + 1, inputs)
+            if self.rng.random() < 0.2:
+                await self.send_decoy(row)
+            sent = await self.send(pack_command(MEM_ID_ACTION, row, packed, inject=row_flips))
+            landed = sent + MNT_CMD_DELAY + 1 + MNT_STATUS_DELAY
+            self.pending_status[landed] = LANDED
+            while self.cycle < landed:
                 await self.tick()
-                if int(self.dut.o_mnt_ready.value):
-                    break
-            if row_flips:
-                self.check(int(self.dut.o_inj_taken.value) == 1, "injection not taken")
             self.model.ram_write(row, words, row_flips)
+
+    async def scrub_action_row(self, row):
+        """A scrub read of one row, and the write-back of a corrected row."""
+        sent = await self.send(pack_command(MEM_ID_ACTION, row, 0, scrub=True))
+        read = sent + MNT_CMD_DELAY + 1
+        outcome = read + 1 + MNT_STATUS_DELAY
+        states = [self.model.ram_word(row, word)[1] for word in range(ACTION_WORDS)]
+        if "uncorrectable" in states:
+            self.pending_status[outcome] = UNCORRECTABLE | FREED
+        elif "corrected" in states:
+            self.pending_status[outcome] = CORRECTED
+            self.pending_status[outcome + 1] = FREED
+        else:
+            self.pending_status[outcome] = FREED
+        while self.cycle <= outcome:
+            await self.tick()
+        if "uncorrectable" not in states:
+            words = [self.model.ram_word(row, word)[0] for word in range(ACTION_WORDS)]
+            self.model.ram_write(row, words)
 
     async def drain(self, limit=2000):
         self.ready_pattern = lambda cycle: 1
@@ -720,7 +754,17 @@ async def test_merge_rules(dut):
     bench.ready_pattern = lambda cycle: int(rng.random() < 0.9)
     await bench.drain(limit=4000)
 
+    # scrub reads: row 9 is written back corrected, row 5 keeps its double error
+    for row in (9, 5, 0):
+        await bench.scrub_action_row(row)
+    for row, word in ((5, 1), (9, 0), (9, 2)):
+        control = tree_control(1, 0, 1, row * 4 + word)
+        for _ in range(2):
+            bench.keys.append(make_key(rng, rng.randrange(profiles), [control, 0, 0, 0]))
+    await bench.drain()
+
     cases = ["spill_hit", "tree_hit", "miss", "uncorrectable", "report", "spill_tie"]
+    cases += ["landed", "scrub_freed"]
     if profiles < MAX_PROFILES:
         cases.append("bad_key")
     if bench.trees > 1:

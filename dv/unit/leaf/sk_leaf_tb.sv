@@ -5,36 +5,24 @@ module sk_leaf_tb
     parameter int DEPTH       = 16,
     parameter int MEM_ID_BASE = 8
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_key_valid,
-    input  logic                                             i_bad_key,
-    input  logic                                             i_next_key_valid,
-    input  logic                                             i_next_bad_key,
-    input  logic [               KEY_W-1:0]                  i_key,
-    input  logic [    $bits(pointer_t)-1:0]                  i_pointer,
-    input  logic [    $bits(pointer_t)-1:0]                  i_next_pointer,
-    input  logic                                             i_error,
-    output logic [$bits(tree_result_t)-1:0]                  o_result,
-    input  logic [           LEAF_SIZE-1:0]                  i_mnt_valid,
-    input  logic [           LEAF_SIZE-1:0]                  i_mnt_write,
-    input  logic [           LEAF_SIZE-1:0][      ROW_W-1:0] i_mnt_row,
-    input  logic [           LEAF_SIZE-1:0][LEAF_DATA_W-1:0] i_mnt_data,
-    output logic [           LEAF_SIZE-1:0]                  o_mnt_ready,
-    output logic [           LEAF_SIZE-1:0]                  o_mnt_rvalid,
-    output logic [           LEAF_SIZE-1:0]                  o_mnt_rcorrected,
-    output logic [           LEAF_SIZE-1:0]                  o_mnt_runcorrectable,
-    output logic [           LEAF_SIZE-1:0][LEAF_DATA_W-1:0] o_mnt_rdata,
-    input  logic [           LEAF_SIZE-1:0]                  i_inj_valid,
-    input  logic [           LEAF_SIZE-1:0]                  i_inj_two,
-    input  logic [           LEAF_SIZE-1:0][  INJ_POS_W-1:0] i_inj_pos0,
-    input  logic [           LEAF_SIZE-1:0][  INJ_POS_W-1:0] i_inj_pos1,
-    output logic [           LEAF_SIZE-1:0]                  o_inj_taken,
-    output logic [           LEAF_SIZE-1:0]                  o_report_valid,
-    output logic [           LEAF_SIZE-1:0]                  o_report_uncorrectable,
-    output logic [           LEAF_SIZE-1:0][   MEM_ID_W-1:0] o_report_mem_id,
-    output logic [           LEAF_SIZE-1:0][      ROW_W-1:0] o_report_row,
-    output logic                                             o_init_done
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
+    input  logic                                                     i_key_valid,
+    input  logic                                                     i_bad_key,
+    input  logic                                                     i_next_key_valid,
+    input  logic                                                     i_next_bad_key,
+    input  logic [               KEY_W-1:0]                          i_key,
+    input  logic [    $bits(pointer_t)-1:0]                          i_pointer,
+    input  logic [    $bits(pointer_t)-1:0]                          i_next_pointer,
+    input  logic                                                     i_error,
+    output logic [$bits(tree_result_t)-1:0]                          o_result,
+    input  logic [    $bits(mnt_cmd_t)-1:0]                          i_mnt_cmd,
+    output logic [           LEAF_SIZE-1:0][$bits(mnt_status_t)-1:0] o_mnt_status,
+    output logic [           LEAF_SIZE-1:0]                          o_report_valid,
+    output logic [           LEAF_SIZE-1:0]                          o_report_uncorrectable,
+    output logic [           LEAF_SIZE-1:0][           MEM_ID_W-1:0] o_report_mem_id,
+    output logic [           LEAF_SIZE-1:0][              ROW_W-1:0] o_report_row,
+    output logic                                                     o_init_done
 );
 
   // key line at the address stage and two stages on
@@ -63,32 +51,12 @@ module sk_leaf_tb
     end
   end
 
-  mnt_req_t     mnt_req  [LEAF_SIZE];
-  mnt_rsp_t     mnt_rsp  [LEAF_SIZE];
-  inj_t         inj      [LEAF_SIZE];
-  logic         inj_taken[LEAF_SIZE];
-  ecc_report_t  report   [LEAF_SIZE];
+  mnt_status_t  mnt_status[LEAF_SIZE];
+  ecc_report_t  report    [LEAF_SIZE];
   tree_result_t result;
 
   for (genvar column = 0; column < LEAF_SIZE; column++) begin : g_column
-    always_comb begin
-      mnt_req[column] = '0;
-      mnt_req[column].valid = i_mnt_valid[column];
-      mnt_req[column].write = i_mnt_write[column];
-      mnt_req[column].row = i_mnt_row[column];
-      mnt_req[column].data[LEAF_DATA_W-1:0] = i_mnt_data[column];
-      inj[column].valid = i_inj_valid[column];
-      inj[column].two = i_inj_two[column];
-      inj[column].pos0 = i_inj_pos0[column];
-      inj[column].pos1 = i_inj_pos1[column];
-    end
-
-    assign o_mnt_ready[column] = mnt_rsp[column].ready;
-    assign o_mnt_rvalid[column] = mnt_rsp[column].rvalid;
-    assign o_mnt_rcorrected[column] = mnt_rsp[column].rcorrected[0];
-    assign o_mnt_runcorrectable[column] = mnt_rsp[column].runcorrectable[0];
-    assign o_mnt_rdata[column] = mnt_rsp[column].rdata[LEAF_DATA_W-1:0];
-    assign o_inj_taken[column] = inj_taken[column];
+    assign o_mnt_status[column] = mnt_status[column];
     assign o_report_valid[column] = report[column].valid;
     assign o_report_uncorrectable[column] = report[column].uncorrectable;
     assign o_report_mem_id[column] = report[column].mem_id;
@@ -109,10 +77,8 @@ module sk_leaf_tb
       .i_next_level  (next_pointer.level),
       .i_error       (i_error),
       .o_result      (result),
-      .i_mnt_req     (mnt_req),
-      .o_mnt_rsp     (mnt_rsp),
-      .i_inj         (inj),
-      .o_inj_taken   (inj_taken),
+      .i_mnt_cmd     (mnt_cmd_t'(i_mnt_cmd)),
+      .o_mnt_status  (mnt_status),
       .o_report      (report),
       .o_init_done   (o_init_done)
   );

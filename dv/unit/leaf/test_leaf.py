@@ -5,7 +5,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 import tree_ref as ref
-from mem_bank import Memory, MemoryBank
+from mem_bank import MEM_IDS, Memory, MemoryBank
 from next_key import NextKey
 
 
@@ -18,7 +18,10 @@ class LeafBench:
         self.slots = self.leaf_size * self.depth
         base = int(dut.MEM_ID_BASE.value)
         memories = [Memory(self.depth, ref.LEAF_DATA_W, base + c) for c in range(self.leaf_size)]
-        self.bank = MemoryBank(dut, memories)
+        columns = range(base, base + self.leaf_size)
+        decoys = [other for other in range(MEM_IDS) if other not in columns]
+        self.bank = MemoryBank(dut, memories, cmd_delay=0, status_delay=1, decoy_ids=decoys)
+        self.bank.rng = self.rng
         self.expect = {}
         self.cycle = 0
         self.acted = 0
@@ -28,7 +31,7 @@ class LeafBench:
         self.crossing = 0
         self.next_key = NextKey(dut, self.rng)
         dut.i_rst_n.value = 0
-        self.bank.drive()
+        self.bank.idle_bus()
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
 
     async def reset(self):
@@ -42,6 +45,7 @@ class LeafBench:
         dut.i_pointer.value = 0
         dut.i_error.value = 0
         self.next_key.clear()
+        self.bank.idle_bus()
         for _ in range(3):
             await FallingEdge(dut.i_clk)
             self.cycle += 1
@@ -256,7 +260,6 @@ async def ecc_errors(dut):
         column, row = bench.place(slot)
         bench.bank.inject(column, positions)
         bench.write_slot(slot, rule, slot)
-        bench.bank.read(column, row)
         await bench.flush()
 
         # a leaf over the slot, one that ends just before it, and one that starts after it
@@ -265,13 +268,25 @@ async def ecc_errors(dut):
         await bench.step(key, bench.leaf((slot - 3) % bench.slots, 3))
         await bench.step(key, bench.leaf((slot + 1) % bench.slots, bench.leaf_size - 1))
         await bench.step()
+
+        # a scrub read writes a single error back corrected and leaves a double one
+        bench.bank.read(column, row)
+        await bench.flush()
+        await bench.step(key, bench.leaf(slot, 1))
+        await bench.step()
+
         bench.write_slot(slot, rule, slot)
+        bench.bank.read(column, row)
         await bench.flush()
         await bench.step(key, bench.leaf(slot, 1))
         await bench.flush()
     double = sum(1 for p in cases if len(set(p)) == 2)
-    assert bench.failures == 2 * double
-    assert bench.bank.reports_checked == 2 * len(cases)
+    assert bench.failures == 3 * double
+    assert bench.bank.reports_checked == 2 * len(cases) + double
+    assert bench.bank.outcomes["corrected"] == len(cases) - double
+    assert bench.bank.outcomes["written_back"] == len(cases) - double
+    assert bench.bank.outcomes["uncorrectable"] == double
+    assert bench.bank.outcomes["ok"] == len(cases)
 
 
 @cocotb.test()
@@ -331,6 +346,12 @@ async def maintenance_races_keys(dut):
         first = (hot + rng.randrange(window - bench.leaf_size)) % bench.slots
         await bench.step(rng.choice(keys), bench.leaf(first, rng.randrange(1, 16)))
     await bench.flush()
+    bank = bench.bank
+    dut._log.info(
+        f"grants {bank.grants}, blocked {bank.blocked}, landed {bank.landed_checked}, "
+        f"scrub outcomes {dict(bank.outcomes)}, reports {bank.reports_checked}, "
+        f"decoys {bank.decoys}, scrub turns {bank.turns}"
+    )
     assert bench.acted > 3000
     assert bench.bank.grants > 1000
     assert bench.bank.blocked > 300

@@ -5,37 +5,25 @@ module sk_split_tb
     parameter int DEPTH       = 32,
     parameter int MEM_ID      = 2
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_key_valid,
-    input  logic                        i_bad_key,
-    input  logic                        i_next_key_valid,
-    input  logic                        i_next_bad_key,
-    input  logic [           KEY_W-1:0] i_key,
-    input  logic [$bits(pointer_t)-1:0] i_pointer,
-    input  logic [$bits(pointer_t)-1:0] i_next_pointer,
-    input  logic                        i_error,
-    output logic [$bits(pointer_t)-1:0] o_pointer,
-    output logic                        o_error,
-    input  logic [                 0:0] i_mnt_valid,
-    input  logic [                 0:0] i_mnt_write,
-    input  logic [           ROW_W-1:0] i_mnt_row,
-    input  logic [    SPLIT_DATA_W-1:0] i_mnt_data,
-    output logic [                 0:0] o_mnt_ready,
-    output logic [                 0:0] o_mnt_rvalid,
-    output logic [                 0:0] o_mnt_rcorrected,
-    output logic [                 0:0] o_mnt_runcorrectable,
-    output logic [    SPLIT_DATA_W-1:0] o_mnt_rdata,
-    input  logic [                 0:0] i_inj_valid,
-    input  logic [                 0:0] i_inj_two,
-    input  logic [       INJ_POS_W-1:0] i_inj_pos0,
-    input  logic [       INJ_POS_W-1:0] i_inj_pos1,
-    output logic [                 0:0] o_inj_taken,
-    output logic [                 0:0] o_report_valid,
-    output logic [                 0:0] o_report_uncorrectable,
-    output logic [        MEM_ID_W-1:0] o_report_mem_id,
-    output logic [           ROW_W-1:0] o_report_row,
-    output logic                        o_init_done
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_key_valid,
+    input  logic                           i_bad_key,
+    input  logic                           i_next_key_valid,
+    input  logic                           i_next_bad_key,
+    input  logic [              KEY_W-1:0] i_key,
+    input  logic [   $bits(pointer_t)-1:0] i_pointer,
+    input  logic [   $bits(pointer_t)-1:0] i_next_pointer,
+    input  logic                           i_error,
+    output logic [   $bits(pointer_t)-1:0] o_pointer,
+    output logic                           o_error,
+    input  logic [   $bits(mnt_cmd_t)-1:0] i_mnt_cmd,
+    output logic [$bits(mnt_status_t)-1:0] o_mnt_status,
+    output logic [                    0:0] o_report_valid,
+    output logic [                    0:0] o_report_uncorrectable,
+    output logic [           MEM_ID_W-1:0] o_report_mem_id,
+    output logic [              ROW_W-1:0] o_report_row,
+    output logic                           o_init_done
 );
 
   // key line at the address stage and two stages on
@@ -60,26 +48,12 @@ module sk_split_tb
     end
   end
 
-  mnt_req_t    mnt_req;
-  mnt_rsp_t    mnt_rsp;
-  inj_t        inj;
+  mnt_status_t mnt_status;
   ecc_report_t report;
   pointer_t    pointer;
   pointer_t    next_pointer;
 
   assign next_pointer = pointer_t'(i_next_pointer);
-
-  always_comb begin
-    mnt_req = '0;
-    mnt_req.valid = i_mnt_valid[0];
-    mnt_req.write = i_mnt_write[0];
-    mnt_req.row = i_mnt_row;
-    mnt_req.data[SPLIT_DATA_W-1:0] = i_mnt_data;
-    inj.valid = i_inj_valid[0];
-    inj.two = i_inj_two[0];
-    inj.pos0 = i_inj_pos0;
-    inj.pos1 = i_inj_pos1;
-  end
 
   sk_split #(
       .LEVEL (level_e'(int'(LEVEL_SPLIT0) + LEVEL_INDEX)),
@@ -97,20 +71,14 @@ module sk_split_tb
       .o_pointer     (pointer),
       .o_next_pointer(),
       .o_error       (o_error),
-      .i_mnt_req     (mnt_req),
-      .o_mnt_rsp     (mnt_rsp),
-      .i_inj         (inj),
-      .o_inj_taken   (o_inj_taken[0]),
+      .i_mnt_cmd     (mnt_cmd_t'(i_mnt_cmd)),
+      .o_mnt_status  (mnt_status),
       .o_report      (report),
       .o_init_done   (o_init_done)
   );
 
   assign o_pointer = pointer;
-  assign o_mnt_ready[0] = mnt_rsp.ready;
-  assign o_mnt_rvalid[0] = mnt_rsp.rvalid;
-  assign o_mnt_rcorrected[0] = mnt_rsp.rcorrected[0];
-  assign o_mnt_runcorrectable[0] = mnt_rsp.runcorrectable[0];
-  assign o_mnt_rdata = mnt_rsp.rdata[SPLIT_DATA_W-1:0];
+  assign o_mnt_status = mnt_status;
   assign o_report_valid[0] = report.valid;
   assign o_report_uncorrectable[0] = report.uncorrectable;
   assign o_report_mem_id = report.mem_id;

@@ -5,7 +5,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 import tree_ref as ref
-from mem_bank import Memory, MemoryBank
+from mem_bank import MEM_IDS, Memory, MemoryBank
 from next_key import NextKey
 
 FIELD_MAX = {
@@ -32,7 +32,10 @@ class SplitBench:
         self.depth = int(dut.DEPTH.value)
         self.level = ref.LEVEL_SPLIT0 + int(dut.LEVEL_INDEX.value)
         memory = Memory(self.depth, ref.SPLIT_DATA_W, int(dut.MEM_ID.value))
-        self.bank = MemoryBank(dut, [memory])
+        mem_id = int(dut.MEM_ID.value)
+        decoys = [other for other in range(MEM_IDS) if other != mem_id]
+        self.bank = MemoryBank(dut, [memory], cmd_delay=0, status_delay=1, decoy_ids=decoys)
+        self.bank.rng = self.rng
         self.expect = {}
         self.cycle = 0
         self.acted = 0
@@ -41,7 +44,7 @@ class SplitBench:
         self.children = [0, 0, 0, 0]
         self.next_key = NextKey(dut, self.rng)
         dut.i_rst_n.value = 0
-        self.bank.drive()
+        self.bank.idle_bus()
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
 
     async def reset(self):
@@ -55,7 +58,7 @@ class SplitBench:
         dut.i_pointer.value = 0
         dut.i_error.value = 0
         self.next_key.clear()
-        self.bank.drive()
+        self.bank.idle_bus()
         for _ in range(3):
             await FallingEdge(dut.i_clk)
             self.cycle += 1
@@ -240,16 +243,22 @@ async def ecc_errors(dut):
         [code_w - 2, code_w - 1],
         [rng.randrange(code_w), rng.randrange(code_w)],
     ]
+    double = sum(1 for p in cases if len(set(p)) == 2)
     for positions in cases:
         row = rng.randrange(bench.depth)
         node = bench.random_node(rng.randrange(5))
         bench.bank.inject(0, positions)
         bench.write_node(row, node)
-        bench.bank.read(0, row)
         await bench.flush()
         for _ in range(3):
             await bench.step(bench.key_at(node[0], rng.choice(node[1])), bench.at_level(row))
         await bench.step()
+
+        # a scrub read writes a single error back corrected and leaves a double one
+        bench.bank.read(0, row)
+        await bench.flush()
+        await bench.step(bench.key_at(node[0], node[1][0]), bench.at_level(row))
+        await bench.flush()
 
         # a clean rewrite clears it
         bench.write_node(row, node)
@@ -258,8 +267,12 @@ async def ecc_errors(dut):
         await bench.step(bench.key_at(node[0], node[1][0]), bench.at_level(row))
         await bench.flush()
     assert bench.bank.injected == len(cases)
-    assert bench.failures == 3 * sum(1 for p in cases if len(set(p)) == 2)
-    assert bench.bank.reports_checked == 3 * len(cases)
+    assert bench.failures == 4 * double
+    assert bench.bank.reports_checked == 3 * len(cases) + double
+    assert bench.bank.outcomes["corrected"] == len(cases) - double
+    assert bench.bank.outcomes["written_back"] == len(cases) - double
+    assert bench.bank.outcomes["uncorrectable"] == double
+    assert bench.bank.outcomes["ok"] == len(cases)
 
 
 @cocotb.test()
@@ -295,6 +308,12 @@ async def maintenance_races_keys(dut):
             key = bench.key_at(node[0], rng.choice(edge_values(node[0], node[1])))
         await bench.step(key, bench.at_level(row))
     await bench.flush()
+    bank = bench.bank
+    dut._log.info(
+        f"grants {bank.grants}, blocked {bank.blocked}, landed {bank.landed_checked}, "
+        f"scrub outcomes {dict(bank.outcomes)}, reports {bank.reports_checked}, "
+        f"decoys {bank.decoys}, scrub turns {bank.turns}"
+    )
     assert bench.acted > 2500
     assert bench.bank.grants > 400
     assert bench.bank.blocked > 300
@@ -314,10 +333,7 @@ async def reset_mid_traffic(dut):
         await bench.step(bench.key_at(node[0], node[1][1]), bench.at_level(row))
 
     # reset with keys in flight: the memory sweeps again and no stale pointer is used
-    bench.bank.returns.clear()
-    bench.bank.reports.clear()
-    bench.bank.memories[0].queue.clear()
-    bench.bank.memories[0].rows.clear()
+    bench.bank.reset()
     await bench.reset()
     await bench.step(bench.key_at(node[0], node[1][1]), bench.at_level(row))
     await bench.flush()

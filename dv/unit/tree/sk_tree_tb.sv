@@ -6,33 +6,21 @@ module sk_tree_tb
     parameter int LEAF_SIZE  = 8,
     parameter int RULES      = 1024
 ) (
-    input  logic                                                i_clk,
-    input  logic                                                i_rst_n,
-    input  logic                                                i_key_valid,
-    input  logic                                                i_bad_key,
-    input  logic [               KEY_W-1:0]                     i_key,
-    input  logic [              DESC_W-1:0]                     i_desc,
-    output logic [$bits(tree_result_t)-1:0]                     o_result,
-    output logic                                                o_result_valid,
-    input  logic [           TREE_MEMS-1:0]                     i_mnt_valid,
-    input  logic [           TREE_MEMS-1:0]                     i_mnt_write,
-    input  logic [           TREE_MEMS-1:0][         ROW_W-1:0] i_mnt_row,
-    input  logic [           TREE_MEMS-1:0][MAX_ROW_DATA_W-1:0] i_mnt_data,
-    output logic [           TREE_MEMS-1:0]                     o_mnt_ready,
-    output logic [           TREE_MEMS-1:0]                     o_mnt_rvalid,
-    output logic [           TREE_MEMS-1:0]                     o_mnt_rcorrected,
-    output logic [           TREE_MEMS-1:0]                     o_mnt_runcorrectable,
-    output logic [           TREE_MEMS-1:0][MAX_ROW_DATA_W-1:0] o_mnt_rdata,
-    input  logic [           TREE_MEMS-1:0]                     i_inj_valid,
-    input  logic [           TREE_MEMS-1:0]                     i_inj_two,
-    input  logic [           TREE_MEMS-1:0][     INJ_POS_W-1:0] i_inj_pos0,
-    input  logic [           TREE_MEMS-1:0][     INJ_POS_W-1:0] i_inj_pos1,
-    output logic [           TREE_MEMS-1:0]                     o_inj_taken,
-    output logic [           TREE_MEMS-1:0]                     o_report_valid,
-    output logic [           TREE_MEMS-1:0]                     o_report_uncorrectable,
-    output logic [           TREE_MEMS-1:0][      MEM_ID_W-1:0] o_report_mem_id,
-    output logic [           TREE_MEMS-1:0][         ROW_W-1:0] o_report_row,
-    output logic                                                o_init_done
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
+    input  logic                                                     i_key_valid,
+    input  logic                                                     i_bad_key,
+    input  logic [               KEY_W-1:0]                          i_key,
+    input  logic [              DESC_W-1:0]                          i_desc,
+    output logic [$bits(tree_result_t)-1:0]                          o_result,
+    output logic                                                     o_result_valid,
+    input  logic [    $bits(mnt_cmd_t)-1:0]                          i_mnt_cmd,
+    output logic [           TREE_MEMS-1:0][$bits(mnt_status_t)-1:0] o_mnt_status,
+    output logic [           TREE_MEMS-1:0]                          o_report_valid,
+    output logic [           TREE_MEMS-1:0]                          o_report_uncorrectable,
+    output logic [           TREE_MEMS-1:0][           MEM_ID_W-1:0] o_report_mem_id,
+    output logic [           TREE_MEMS-1:0][              ROW_W-1:0] o_report_row,
+    output logic                                                     o_init_done
 );
 
   // key line from the first cut stage on, entries before it stay empty
@@ -70,31 +58,12 @@ module sk_tree_tb
     end
   end
 
-  mnt_req_t     mnt_req  [TREE_MEMS];
-  mnt_rsp_t     mnt_rsp  [TREE_MEMS];
-  inj_t         inj      [TREE_MEMS];
-  logic         inj_taken[TREE_MEMS];
-  ecc_report_t  report   [TREE_MEMS];
+  mnt_status_t  mnt_status[TREE_MEMS];
+  ecc_report_t  report    [TREE_MEMS];
   tree_result_t result;
 
   for (genvar index = 0; index < TREE_MEMS; index++) begin : g_memory
-    always_comb begin
-      mnt_req[index].valid = i_mnt_valid[index];
-      mnt_req[index].write = i_mnt_write[index];
-      mnt_req[index].row = i_mnt_row[index];
-      mnt_req[index].data = i_mnt_data[index];
-      inj[index].valid = i_inj_valid[index];
-      inj[index].two = i_inj_two[index];
-      inj[index].pos0 = i_inj_pos0[index];
-      inj[index].pos1 = i_inj_pos1[index];
-    end
-
-    assign o_mnt_ready[index] = mnt_rsp[index].ready;
-    assign o_mnt_rvalid[index] = mnt_rsp[index].rvalid;
-    assign o_mnt_rcorrected[index] = mnt_rsp[index].rcorrected[0];
-    assign o_mnt_runcorrectable[index] = mnt_rsp[index].runcorrectable[0];
-    assign o_mnt_rdata[index] = mnt_rsp[index].rdata;
-    assign o_inj_taken[index] = inj_taken[index];
+    assign o_mnt_status[index] = mnt_status[index];
     assign o_report_valid[index] = report[index].valid;
     assign o_report_uncorrectable[index] = report[index].uncorrectable;
     assign o_report_mem_id[index] = report[index].mem_id;
@@ -107,18 +76,16 @@ module sk_tree_tb
       .LEAF_SIZE (LEAF_SIZE),
       .RULES     (RULES)
   ) u_tree (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_line     (line),
-      .i_desc     (desc_r),
-      .i_next_desc(next_desc),
-      .o_result   (result),
-      .i_mnt_req  (mnt_req),
-      .o_mnt_rsp  (mnt_rsp),
-      .i_inj      (inj),
-      .o_inj_taken(inj_taken),
-      .o_report   (report),
-      .o_init_done(o_init_done)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_line      (line),
+      .i_desc      (desc_r),
+      .i_next_desc (next_desc),
+      .o_result    (result),
+      .i_mnt_cmd   (mnt_cmd_t'(i_mnt_cmd)),
+      .o_mnt_status(mnt_status),
+      .o_report    (report),
+      .o_init_done (o_init_done)
   );
 
   assign o_result = result;

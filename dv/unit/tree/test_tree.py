@@ -5,9 +5,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 import tree_ref as ref
-from mem_bank import Memory, MemoryBank
+from mem_bank import MEM_IDS, Memory, MemoryBank
 
-PORT_DATA_W = 512
 TREE_MEMS = 16
 LOCAL_CUT0 = 0
 LOCAL_SPLIT0 = 2
@@ -59,7 +58,10 @@ class TreeBench:
             Memory(depth, width, TREE_MEMS * self.index + local)
             for local, (depth, width) in enumerate(zip(self.depths, data_w))
         ]
-        self.bank = MemoryBank(dut, memories, PORT_DATA_W)
+        # commands to other pipelines and to the action memory pass the tree by
+        decoys = [mem_id for mem_id in range(MEM_IDS) if mem_id // TREE_MEMS != self.index]
+        self.bank = MemoryBank(dut, memories, cmd_delay=2, status_delay=2, decoy_ids=decoys)
+        self.bank.rng = self.rng
         self.walks = []
         self.results = {}
         self.cycle = 0
@@ -69,7 +71,7 @@ class TreeBench:
         self.level_reads = [0] * (LEVELS + 1)
         dut.i_rst_n.value = 0
         self.idle_key()
-        self.bank.drive()
+        self.bank.idle_bus()
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
 
     def idle_key(self):
@@ -84,6 +86,7 @@ class TreeBench:
         self.cycle += 1
         dut.i_rst_n.value = 0
         self.idle_key()
+        self.bank.idle_bus()
         for _ in range(3):
             await FallingEdge(dut.i_clk)
             self.cycle += 1
@@ -265,6 +268,10 @@ class TreeBench:
             return self.split_row(ref.LEVEL_SPLIT0 + local - LOCAL_SPLIT0, keys)
         return self.leaf_row(keys)
 
+    def load_cycles(self):
+        # one row in flight per memory and one command a cycle on the bus
+        return max(6 * max(self.depths), sum(self.depths)) + 200
+
     def load_image(self, keys):
         for local, depth in enumerate(self.depths):
             for row in range(depth):
@@ -324,7 +331,7 @@ async def walks_on_random_image(dut):
     await bench.reset()
     keys = key_pool(bench.rng)
     bench.load_image(keys)
-    await bench.flush(2 * max(bench.depths) + 100)
+    await bench.flush(bench.load_cycles())
     await bench.traffic(keys, 4000)
     await bench.flush()
     dut._log.info(f"level reads {bench.level_reads}, hits {bench.hits}")
@@ -340,7 +347,7 @@ async def rewrites_during_traffic(dut):
     rng = bench.rng
     keys = key_pool(rng)
     bench.load_image(keys)
-    await bench.flush(2 * max(bench.depths) + 100)
+    await bench.flush(bench.load_cycles())
 
     def rewrite():
         for local, memory in enumerate(bench.bank.memories):
@@ -356,6 +363,12 @@ async def rewrites_during_traffic(dut):
 
     await bench.traffic(keys, 5000, rewrite)
     await bench.flush()
+    bank = bench.bank
+    dut._log.info(
+        f"grants {bank.grants}, blocked {bank.blocked}, landed {bank.landed_checked}, "
+        f"scrub outcomes {dict(bank.outcomes)}, reports {bank.reports_checked}, "
+        f"decoys {bank.decoys}, scrub turns {bank.turns}"
+    )
     assert bench.bank.grants > 3000
     assert bench.bank.injected > 20
     assert bench.bank.reports_checked > 0
