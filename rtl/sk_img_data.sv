@@ -2,8 +2,7 @@ module sk_img_data
   import sk_pkg::*;
 #(
     parameter int LEAF_SIZE = 8,
-    parameter int TAG_W = 3,
-    parameter int FIRST_W = ROW_W + 3
+    parameter int FIRST_W   = ROW_W + 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,40 +13,31 @@ module sk_img_data
     input  logic                    i_img_wvalid,
     output logic                    o_img_wready,
 
-    output logic [  TAG_W-1:0] o_load_tag,
-    input  logic               i_load_ready,
-    input  logic               i_load_refused,
-    input  mem_e               i_load_mem,
-    input  logic [ TREE_W-1:0] i_load_pipeline,
-    input  logic [FIRST_W-1:0] i_load_first,
-    input  logic [        7:0] i_load_len,
+    output logic [BURST_TAG_W-1:0] o_load_tag,
+    input  logic                   i_load_ready,
+    input  logic                   i_load_refused,
+    input  mem_e                   i_load_mem,
+    input  logic [     TREE_W-1:0] i_load_pipeline,
+    input  logic [    FIRST_W-1:0] i_load_first,
+    input  logic [            7:0] i_load_len,
 
-    output logic [TAG_W-1:0] o_tag,
-    output logic             o_burst_done,
-    output logic             o_row_discard,
+    output logic [BURST_TAG_W-1:0] o_tag,
+    output logic                   o_burst_done,
+    output logic                   o_row_discard,
 
-    output logic o_beat_valid,
-    output logic o_beat_action,
-    output logic [MAX_TREES-1:0][TREE_MEMS-1:0] o_beat_select,
-    output logic [1:0] o_beat_index,
-    output logic o_beat_last,
-    output logic o_beat_keep,
-    output logic [ROW_W-1:0] o_beat_row,
-    output logic [TAG_W-1:0] o_beat_tag,
-    output logic [IMG_DATA_W-1:0] o_beat_data,
-
-    input logic [MAX_TREES-1:0][TREE_MEMS-1:0] i_busy,
-    input logic i_action_busy
+    output img_row_t o_row,
+    input  logic     i_row_ready
 );
 
   localparam int LEAF_LOG = $clog2(LEAF_SIZE);
+  localparam int ACTION_STRIDE = IMG_DATA_W / ACTION_WORDS;
+  localparam int HELD_BEATS = MAX_ROW_BEATS - 1;
 
   function automatic logic four_beat(mem_e mem);
     return mem inside {[MEM_SPLIT0 : MEM_LEAF]};
   endfunction
 
   // write data, one burst at a time in address order
-  // the current row's memory is kept as a one-hot select, so WREADY starts at registers
   logic w_loaded_r;
   logic w_refused_r;
   logic w_action_r;
@@ -56,56 +46,49 @@ module sk_img_data
   logic [TREE_W-1:0] w_pipeline_r;
   logic [7:0] w_len_r;
   logic [FIRST_W-1:0] w_position_r;
-  logic [MAX_TREES-1:0][TREE_MEMS-1:0] w_select_r;
+  logic [MEM_ID_W-1:0] w_mem_id_r;
   logic [ROW_W-1:0] w_target_row_r;
   logic [1:0] w_beat_r;
   logic [7:0] w_count_r;
   logic w_row_bad_r;
-  logic [TAG_W-1:0] write_ptr_r;
+  logic [BURST_TAG_W-1:0] write_ptr_r;
+  logic [IMG_DATA_W-1:0] beat_r[HELD_BEATS];
 
-  logic [TAG_W-1:0] current;
+  img_row_t row_r;
+
   logic row_end;
   logic burst_end;
-  logic target_busy;
+  logic row_blocked;
   logic w_ready;
   logic w_handshake;
   logic row_bad;
   logic row_discard;
-  logic [TAG_W-1:0] load_ptr;
+  logic row_finish;
   logic load;
   logic [FIRST_W-1:0] next_position;
   mem_e next_mem;
   logic [TREE_W-1:0] next_pipeline;
   logic next_refused;
-  logic [MAX_TREES-1:0][TREE_MEMS-1:0] next_select;
+  logic [MEM_ID_W-1:0] next_mem_id;
   logic [ROW_W-1:0] next_row;
 
-  assign current = write_ptr_r;
+  // only a beat that ends a row needs room in the finished-row register
   assign row_end = !w_four_r || w_beat_r == 2'd3;
   assign burst_end = w_count_r == w_len_r;
-  assign target_busy = w_action_r ? i_action_busy : (w_select_r & i_busy) != '0;
-  assign w_ready = w_loaded_r && (w_refused_r || !target_busy);
+  assign row_blocked = !w_refused_r && row_end && row_r.valid && !i_row_ready;
+  assign w_ready = w_loaded_r && !row_blocked;
   assign w_handshake = w_ready && i_img_wvalid;
   assign row_bad = w_row_bad_r || !(&i_img_wstrb);
   assign row_discard = w_handshake && !w_refused_r && row_end && row_bad;
+  assign row_finish = w_handshake && !w_refused_r && row_end && !row_bad;
 
   assign o_img_wready = i_rst_n && w_ready;
 
-  assign o_beat_valid = w_handshake && !w_refused_r;
-  assign o_beat_action = w_action_r;
-  assign o_beat_select = w_select_r;
-  assign o_beat_index = w_beat_r;
-  assign o_beat_last = row_end;
-  assign o_beat_keep = !row_bad;
-  assign o_beat_row = w_target_row_r;
-  assign o_beat_tag = current;
-  assign o_beat_data = i_img_wdata;
-
   // next burst once the current one ends, or the oldest one when none is loaded
-  assign load_ptr = w_loaded_r ? write_ptr_r + TAG_W'(1) : write_ptr_r;
+  assign o_load_tag = w_loaded_r ? write_ptr_r + BURST_TAG_W'(1) : write_ptr_r;
   assign load = (!w_loaded_r || w_handshake && burst_end) && i_load_ready;
 
-  // target row of the next row written, from the burst start or one past the current row
+  // target of the next row, from the burst start or one past the current row
   always_comb begin
     if (load) begin
       next_position = i_load_first;
@@ -118,16 +101,18 @@ module sk_img_data
       next_pipeline = w_pipeline_r;
       next_refused = w_refused_r;
     end
-    next_select = '0;
-    if (next_mem == MEM_LEAF) begin
+    if (next_mem == MEM_ACTION) begin
+      next_row = next_position[ROW_W-1:0];
+      next_mem_id = MEM_ID_ACTION;
+    end else if (next_mem == MEM_LEAF) begin
       next_row = ROW_W'(next_position >> LEAF_LOG);
-      next_select[next_pipeline][4'(LOCAL_LEAF0)+4'(next_position[LEAF_LOG-1:0])] = 1'b1;
+      next_mem_id = {1'b0, next_pipeline, 1'b1, 3'(next_position[LEAF_LOG-1:0])};
     end else begin
       next_row = next_position[ROW_W-1:0];
-      next_select[next_pipeline][{1'b0, next_mem[2:0]}] = 1'b1;
+      next_mem_id = {1'b0, next_pipeline, 1'b0, next_mem[2:0]};
     end
-    if (next_refused || next_mem == MEM_ACTION) begin
-      next_select = '0;
+    if (next_refused) begin
+      next_mem_id = '0;
     end
   end
 
@@ -141,7 +126,7 @@ module sk_img_data
       w_pipeline_r <= '0;
       w_len_r <= '0;
       w_position_r <= '0;
-      w_select_r <= '0;
+      w_mem_id_r <= '0;
       w_target_row_r <= '0;
       w_beat_r <= '0;
       w_count_r <= '0;
@@ -161,7 +146,7 @@ module sk_img_data
       end
       if (load || w_handshake && row_end) begin
         w_position_r <= next_position;
-        w_select_r <= next_select;
+        w_mem_id_r <= next_mem_id;
         w_target_row_r <= next_row;
       end
 
@@ -170,14 +155,63 @@ module sk_img_data
         w_beat_r <= row_end || burst_end ? 2'd0 : w_beat_r + 2'd1;
         w_row_bad_r <= !row_end && !burst_end && row_bad;
         if (burst_end) begin
-          write_ptr_r <= write_ptr_r + TAG_W'(1);
+          write_ptr_r <= write_ptr_r + BURST_TAG_W'(1);
         end
       end
     end
   end
 
-  assign o_load_tag = load_ptr;
-  assign o_tag = current;
+  // leading beats of a four-beat row
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < HELD_BEATS; k++) begin
+      if (w_handshake && !w_refused_r && w_beat_r == 2'(k) && !row_end) begin
+        beat_r[k] <= i_img_wdata;
+      end
+    end
+  end
+
+  // finished row, with the action words packed from their 32-bit stride
+  logic [MAX_ROW_DATA_W-1:0] row_data;
+
+  always_comb begin
+    if (w_action_r) begin
+      row_data = '0;
+      for (int w = 0; w < ACTION_WORDS; w++) begin
+        row_data[w*ACTION_DATA_W+:ACTION_DATA_W] = i_img_wdata[w*ACTION_STRIDE+:ACTION_DATA_W];
+      end
+    end else if (w_four_r) begin
+      row_data = {i_img_wdata, beat_r[2], beat_r[1], beat_r[0]};
+    end else begin
+      row_data = MAX_ROW_DATA_W'(i_img_wdata);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_r.valid <= 1'b0;
+      row_r.mem_id <= '0;
+      row_r.row <= '0;
+      row_r.tag <= '0;
+    end else begin
+      if (row_finish) begin
+        row_r.valid <= 1'b1;
+        row_r.mem_id <= w_mem_id_r;
+        row_r.row <= w_target_row_r;
+        row_r.tag <= write_ptr_r;
+      end else if (i_row_ready) begin
+        row_r.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_finish) begin
+      row_r.data <= row_data;
+    end
+  end
+
+  assign o_row = row_r;
+  assign o_tag = write_ptr_r;
   assign o_burst_done = w_handshake && burst_end;
   assign o_row_discard = row_discard;
 
@@ -192,6 +226,14 @@ module sk_img_data
   a_wlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_handshake |-> i_img_wlast == burst_end);
+
+  a_row_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_finish |-> !row_r.valid || i_row_ready);
+
+  a_action_single_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_handshake && w_action_r |-> row_end && w_beat_r == '0);
 `endif
 
 endmodule

@@ -3,8 +3,7 @@ module sk_img_write
 #(
     parameter int TREES = 4,
     parameter int LEAF_SIZE = 8,
-    parameter int REGIONS = 32,
-    parameter int TAG_W = 3
+    parameter int REGIONS = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -62,22 +61,9 @@ module sk_img_write
     output logic [TREES-1:0][REGIONS-1:0] o_pending,
     output logic [TREES-1:0][REGIONS-1:0] o_commit_pending,
 
-    output logic o_beat_valid,
-    output logic o_beat_action,
-    output logic [MAX_TREES-1:0][TREE_MEMS-1:0] o_beat_select,
-    output logic [1:0] o_beat_index,
-    output logic o_beat_last,
-    output logic o_beat_keep,
-    output logic [ROW_W-1:0] o_beat_row,
-    output logic [TAG_W-1:0] o_beat_tag,
-    output logic [IMG_DATA_W-1:0] o_beat_data,
-
-    input logic [MAX_TREES-1:0][TREE_MEMS-1:0] i_busy,
-    input logic i_action_busy,
-    input logic [MAX_TREES-1:0][TREE_MEMS-1:0] i_landed,
-    input logic [TAG_W-1:0] i_landed_tag[MAX_TREES][TREE_MEMS],
-    input logic i_action_landed,
-    input logic [TAG_W-1:0] i_action_landed_tag,
+    output img_row_t o_row,
+    input logic i_row_ready,
+    input logic [3:0] i_landed_count[BURSTS],
 
     input logic [TREE_W-1:0] i_region_pipeline,
     input logic [REGION_W-1:0] i_region_index,
@@ -87,7 +73,7 @@ module sk_img_write
     output logic o_idle
 );
 
-  localparam int BURSTS = 1 << TAG_W;
+  localparam int TAG_W = BURST_TAG_W;
   localparam int LEAF_LOG = $clog2(LEAF_SIZE);
   localparam int INDEX_W = IMG_OFFSET_W - 4;
   localparam int FIRST_W = ROW_W + 3;
@@ -278,7 +264,6 @@ module sk_img_write
 
   sk_img_data #(
       .LEAF_SIZE(LEAF_SIZE),
-      .TAG_W    (TAG_W),
       .FIRST_W  (FIRST_W)
   ) u_data (
       .i_clk          (i_clk),
@@ -298,39 +283,22 @@ module sk_img_write
       .o_tag          (current),
       .o_burst_done   (burst_done),
       .o_row_discard  (row_discard),
-      .o_beat_valid   (o_beat_valid),
-      .o_beat_action  (o_beat_action),
-      .o_beat_select  (o_beat_select),
-      .o_beat_index   (o_beat_index),
-      .o_beat_last    (o_beat_last),
-      .o_beat_keep    (o_beat_keep),
-      .o_beat_row     (o_beat_row),
-      .o_beat_tag     (o_beat_tag),
-      .o_beat_data    (o_beat_data),
-      .i_busy         (i_busy),
-      .i_action_busy  (i_action_busy)
+      .o_row          (o_row),
+      .i_row_ready    (i_row_ready)
   );
 
-  // rows landed per burst in this cycle
+  // rows counted landed per burst
   logic [COUNT_W-1:0] landed_count[BURSTS];
 
   always_comb begin
     for (int e = 0; e < BURSTS; e++) begin
-      logic [TREE_W-1:0] pipeline;
-      pipeline = entry_pipeline_r[e];
-      landed_count[e] = '0;
-      for (int m = 0; m < TREE_MEMS; m++) begin
-        if (i_landed[pipeline][m] && i_landed_tag[pipeline][m] == TAG_W'(e)) begin
-          landed_count[e] = landed_count[e] + COUNT_W'(1);
-        end
-      end
-      if (i_action_landed && i_action_landed_tag == TAG_W'(e)) begin
-        landed_count[e] = landed_count[e] + COUNT_W'(1);
-      end
+      landed_count[e] = COUNT_W'(i_landed_count[e]);
     end
   end
 
-  // write response, in address order once every row has landed
+  // write response, in address order once every row is counted landed
+  // B waits for the same count registers that the pending map reads, so a commit
+  // handshaken after B never finds the burst's rows pending
   logic bvalid_r;
   logic [IMG_ID_W-1:0] bid_r;
   logic [1:0] bresp_r;
@@ -543,42 +511,48 @@ module sk_img_write
   a_peek_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) peek_valid_r |-> i_img_awvalid);
 
-  // rows land only in free regions, and never more rows than were accepted
+  // rows are sent, land and stay pending only in free regions
   logic landing_busy_region;
+  logic pending_busy_region;
+  logic sending_busy_region;
   logic underflow;
   always_comb begin
     landing_busy_region = 1'b0;
+    pending_busy_region = 1'b0;
+    sending_busy_region = 1'b0;
     underflow = 1'b0;
-    for (int p = 0; p < TREES; p++) begin
-      for (int m = 0; m < TREE_MEMS; m++) begin
-        if (i_landed[p][m]) begin
-          for (int r = 0; r < REGIONS; r++) begin
-            if (entry_region_r[i_landed_tag[p][m]] == REGION_W'(r) &&
-                i_state[p][r] != REGION_FREE) begin
+    for (int e = 0; e < BURSTS; e++) begin
+      for (int p = 0; p < TREES; p++) begin
+        for (int r = 0; r < REGIONS; r++) begin
+          if (entry_pipeline_r[e] == TREE_W'(p) && entry_region_r[e] == REGION_W'(r) &&
+              i_state[p][r] != REGION_FREE) begin
+            if (landed_count[e] != '0) begin
               landing_busy_region = 1'b1;
+            end
+            if (entry_valid_r[e] && entry_remaining_r[e] != '0) begin
+              pending_busy_region = 1'b1;
+            end
+            if (o_row.valid && i_row_ready && o_row.tag == TAG_W'(e)) begin
+              sending_busy_region = 1'b1;
             end
           end
         end
       end
-    end
-    if (i_action_landed) begin
-      for (int p = 0; p < TREES; p++) begin
-        for (int r = 0; r < REGIONS; r++) begin
-          if (entry_pipeline_r[i_action_landed_tag] == TREE_W'(p) &&
-              entry_region_r[i_action_landed_tag] == REGION_W'(r) &&
-              i_state[p][r] != REGION_FREE) begin
-            landing_busy_region = 1'b1;
-          end
-        end
+      if (landed_count[e] != '0 && !entry_valid_r[e]) begin
+        underflow = 1'b1;
       end
-    end
-    for (int e = 0; e < BURSTS; e++) begin
       if ({1'b0, landed_count[e]} + (COUNT_W + 1)'(row_discard && current == TAG_W'(e)) >
           {1'b0, entry_remaining_r[e]}) begin
         underflow = 1'b1;
       end
     end
   end
+
+  a_sending_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sending_busy_region);
+
+  a_pending_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pending_busy_region);
 
   a_landing_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !landing_busy_region);

@@ -54,15 +54,12 @@ module sk_update
 
     input logic i_init_done,
 
-    output mnt_req_t o_mnt_req[MAX_TREES][TREE_MEMS],
-    input mnt_rsp_t i_mnt_rsp[MAX_TREES][TREE_MEMS],
-    output mnt_req_t o_action_mnt_req,
-    input mnt_rsp_t i_action_mnt_rsp,
-
-    input mnt_req_t i_scrub_req[MAX_TREES][TREE_MEMS],
-    output mnt_rsp_t o_scrub_rsp[MAX_TREES][TREE_MEMS],
-    input mnt_req_t i_scrub_action_req,
-    output mnt_rsp_t o_scrub_action_rsp,
+    output mnt_cmd_t o_mnt_cmd,
+    input mnt_status_t i_mnt_status[MNT_MEMS],
+    input scrub_cmd_t i_scrub_cmd,
+    output logic o_scrub_ready,
+    input inj_arm_t i_inj_arm,
+    output logic o_inj_taken,
 
     input commit_req_t i_commit_req,
     output commit_rsp_t o_commit_rsp,
@@ -89,8 +86,6 @@ module sk_update
     output logic [EPOCH_W-1:0] o_epoch
 );
 
-  localparam int TAG_W = 3;
-
   region_state_e state[TREES][REGIONS];
   logic [TREES-1:0][REGIONS-1:0] pending;
   logic [TREES-1:0][REGIONS-1:0] commit_pending;
@@ -107,29 +102,16 @@ module sk_update
   logic [TREES-1:0] retire;
   logic [REGION_W-1:0] retire_region[TREES];
 
-  logic beat_valid;
-  logic beat_action;
-  logic [MAX_TREES-1:0][TREE_MEMS-1:0] beat_select;
-  logic [1:0] beat_index;
-  logic beat_last;
-  logic beat_keep;
-  logic [ROW_W-1:0] beat_row;
-  logic [TAG_W-1:0] beat_tag;
-  logic [IMG_DATA_W-1:0] beat_data;
-
-  logic [MAX_TREES-1:0][TREE_MEMS-1:0] busy;
-  logic action_busy;
-  logic [MAX_TREES-1:0][TREE_MEMS-1:0] landed;
-  logic [TAG_W-1:0] landed_tag[MAX_TREES][TREE_MEMS];
-  logic action_landed;
-  logic [TAG_W-1:0] action_landed_tag;
-
+  img_row_t row;
+  logic row_ready;
+  logic [3:0] landed_count[BURSTS];
+  logic write_idle;
+  logic head_busy;
 
   sk_img_write #(
       .TREES(TREES),
       .LEAF_SIZE(LEAF_SIZE),
-      .REGIONS(REGIONS),
-      .TAG_W(TAG_W)
+      .REGIONS(REGIONS)
   ) u_img_write (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -180,26 +162,14 @@ module sk_update
       .i_commit_evaluate(commit_evaluate),
       .o_pending(pending),
       .o_commit_pending(commit_pending),
-      .o_beat_valid(beat_valid),
-      .o_beat_action(beat_action),
-      .o_beat_select(beat_select),
-      .o_beat_index(beat_index),
-      .o_beat_last(beat_last),
-      .o_beat_keep(beat_keep),
-      .o_beat_row(beat_row),
-      .o_beat_tag(beat_tag),
-      .o_beat_data(beat_data),
-      .i_busy(busy),
-      .i_action_busy(action_busy),
-      .i_landed(landed),
-      .i_landed_tag(landed_tag),
-      .i_action_landed(action_landed),
-      .i_action_landed_tag(action_landed_tag),
+      .o_row(row),
+      .i_row_ready(row_ready),
+      .i_landed_count(landed_count),
       .i_region_pipeline(i_region_pipeline),
       .i_region_index(i_region_index),
       .o_region_pending(o_region_pending),
       .o_image_error(o_image_error),
-      .o_idle(o_idle)
+      .o_idle(write_idle)
   );
 
   sk_region_table #(
@@ -256,37 +226,26 @@ module sk_update
       .o_epoch(o_epoch)
   );
 
-  sk_mnt_arb #(
+  sk_mnt_head #(
       .TREES(TREES),
-      .LEAF_SIZE(LEAF_SIZE),
-      .TAG_W(TAG_W)
-  ) u_mnt_arb (
+      .LEAF_SIZE(LEAF_SIZE)
+  ) u_mnt_head (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_beat_valid(beat_valid),
-      .i_beat_action(beat_action),
-      .i_beat_select(beat_select),
-      .i_beat_index(beat_index),
-      .i_beat_last(beat_last),
-      .i_beat_keep(beat_keep),
-      .i_beat_row(beat_row),
-      .i_beat_tag(beat_tag),
-      .i_beat_data(beat_data),
-      .o_busy(busy),
-      .o_action_busy(action_busy),
-      .o_landed(landed),
-      .o_landed_tag(landed_tag),
-      .o_action_landed(action_landed),
-      .o_action_landed_tag(action_landed_tag),
-      .o_mnt_req(o_mnt_req),
-      .i_mnt_rsp(i_mnt_rsp),
-      .o_action_mnt_req(o_action_mnt_req),
-      .i_action_mnt_rsp(i_action_mnt_rsp),
-      .i_scrub_req(i_scrub_req),
-      .o_scrub_rsp(o_scrub_rsp),
-      .i_scrub_action_req(i_scrub_action_req),
-      .o_scrub_action_rsp(o_scrub_action_rsp)
+      .i_row(row),
+      .o_row_ready(row_ready),
+      .i_scrub_cmd(i_scrub_cmd),
+      .o_scrub_ready(o_scrub_ready),
+      .i_inj_arm(i_inj_arm),
+      .o_inj_taken(o_inj_taken),
+      .o_mnt_cmd(o_mnt_cmd),
+      .i_mnt_status(i_mnt_status),
+      .o_landed_count(landed_count),
+      .o_busy(head_busy)
   );
+
+  // rows on the bus or in a memory's slot keep the engine busy
+  assign o_idle = write_idle && !head_busy;
 
 `ifndef SYNTHESIS
   a_commit_response_time :

@@ -5,8 +5,7 @@ module sk_update_tb
     parameter int TREES = 2,
     parameter int LEAF_SIZE = 4,
     parameter int RULES = 1024,
-    parameter int REGIONS = 4,
-    localparam int MEMS = MAX_TREES * TREE_MEMS + 1
+    parameter int REGIONS = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,17 +38,27 @@ module sk_update_tb
     output logic o_img_rvalid,
     input logic i_img_rready,
 
-    // memory n is tree memory n of the pipelines in turn, the last one the action memory
-    input logic [MEMS-1:0] i_mnt_ready,
-    input logic [MEMS-1:0] i_mnt_rvalid,
-    output logic [MEMS-1:0] o_mnt_valid,
-    output logic [MEMS-1:0] o_mnt_write,
-    output logic [MEMS*ROW_W-1:0] o_mnt_row,
-    output logic [MEMS*MAX_ROW_DATA_W-1:0] o_mnt_data,
-    input logic [MEMS-1:0] i_scrub_valid,
+    output logic o_mnt_valid,
+    output logic o_mnt_scrub,
+    output logic [MEM_ID_W-1:0] o_mnt_mem_id,
+    output logic [ROW_W-1:0] o_mnt_row,
+    output logic o_mnt_inj_valid,
+    output logic o_mnt_inj_two,
+    output logic [INJ_POS_W-1:0] o_mnt_inj_pos1,
+    output logic [INJ_POS_W-1:0] o_mnt_inj_pos0,
+    output logic [MAX_ROW_DATA_W-1:0] o_mnt_data,
+    // status of memory n in bits 4n+3 (landed) down to 4n (scrub freed)
+    input logic [MNT_MEMS*$bits(mnt_status_t)-1:0] i_mnt_status,
+    input logic i_scrub_valid,
+    input logic [MEM_ID_W-1:0] i_scrub_mem_id,
     input logic [ROW_W-1:0] i_scrub_row,
-    output logic [MEMS-1:0] o_scrub_ready,
-    output logic [MEMS-1:0] o_scrub_rvalid,
+    output logic o_scrub_ready,
+    input logic i_inj_armed,
+    input logic [MEM_ID_W-1:0] i_inj_mem_id,
+    input logic i_inj_two,
+    input logic [INJ_POS_W-1:0] i_inj_pos1,
+    input logic [INJ_POS_W-1:0] i_inj_pos0,
+    output logic o_inj_taken,
 
     input logic i_commit_valid,
     input logic [PROFILE_W-1:0] i_commit_profile,
@@ -87,14 +96,8 @@ module sk_update_tb
     output logic [EPOCH_W-1:0] o_epoch
 );
 
-  mnt_req_t mnt_req[MAX_TREES][TREE_MEMS];
-  mnt_rsp_t mnt_rsp[MAX_TREES][TREE_MEMS];
-  mnt_req_t scrub_req[MAX_TREES][TREE_MEMS];
-  mnt_rsp_t scrub_rsp[MAX_TREES][TREE_MEMS];
-  mnt_req_t action_req;
-  mnt_rsp_t action_rsp;
-  mnt_req_t scrub_action_req;
-  mnt_rsp_t scrub_action_rsp;
+  mnt_cmd_t mnt_cmd;
+  mnt_status_t mnt_status[MNT_MEMS];
   commit_rsp_t commit_rsp;
   commit_evt_t commit_point;
   commit_evt_t commit_apply;
@@ -103,53 +106,21 @@ module sk_update_tb
   region_state_e region_state;
   drain_t drain;
 
-  // scrub requests are reads of one row, with a marker in the data
-  function automatic mnt_rsp_t rsp_of(int index);
-    mnt_rsp_t rsp;
-    rsp = '0;
-    rsp.ready = i_mnt_ready[index];
-    rsp.rvalid = i_mnt_rvalid[index];
-    rsp.rdata = MAX_ROW_DATA_W'(index);
-    return rsp;
-  endfunction
-
-  function automatic mnt_req_t scrub_of(int index);
-    mnt_req_t req;
-    req = '0;
-    req.valid = i_scrub_valid[index];
-    req.row = i_scrub_row;
-    return req;
-  endfunction
-
   always_comb begin
-    for (int p = 0; p < MAX_TREES; p++) begin
-      for (int m = 0; m < TREE_MEMS; m++) begin
-        mnt_rsp[p][m]   = rsp_of(p * TREE_MEMS + m);
-        scrub_req[p][m] = scrub_of(p * TREE_MEMS + m);
-      end
+    for (int n = 0; n < MNT_MEMS; n++) begin
+      mnt_status[n] = i_mnt_status[n*$bits(mnt_status_t)+:$bits(mnt_status_t)];
     end
-    action_rsp = rsp_of(MEMS - 1);
-    scrub_action_req = scrub_of(MEMS - 1);
   end
 
-  always_comb begin
-    for (int p = 0; p < MAX_TREES; p++) begin
-      for (int m = 0; m < TREE_MEMS; m++) begin
-        o_mnt_valid[p*TREE_MEMS+m] = mnt_req[p][m].valid;
-        o_mnt_write[p*TREE_MEMS+m] = mnt_req[p][m].write;
-        o_mnt_row[(p*TREE_MEMS+m)*ROW_W+:ROW_W] = mnt_req[p][m].row;
-        o_mnt_data[(p*TREE_MEMS+m)*MAX_ROW_DATA_W+:MAX_ROW_DATA_W] = mnt_req[p][m].data;
-        o_scrub_ready[p*TREE_MEMS+m] = scrub_rsp[p][m].ready;
-        o_scrub_rvalid[p*TREE_MEMS+m] = scrub_rsp[p][m].rvalid;
-      end
-    end
-    o_mnt_valid[MEMS-1] = action_req.valid;
-    o_mnt_write[MEMS-1] = action_req.write;
-    o_mnt_row[(MEMS-1)*ROW_W+:ROW_W] = action_req.row;
-    o_mnt_data[(MEMS-1)*MAX_ROW_DATA_W+:MAX_ROW_DATA_W] = action_req.data;
-    o_scrub_ready[MEMS-1] = scrub_action_rsp.ready;
-    o_scrub_rvalid[MEMS-1] = scrub_action_rsp.rvalid;
-  end
+  assign o_mnt_valid = mnt_cmd.valid;
+  assign o_mnt_scrub = mnt_cmd.scrub;
+  assign o_mnt_mem_id = mnt_cmd.mem_id;
+  assign o_mnt_row = mnt_cmd.row;
+  assign o_mnt_inj_valid = mnt_cmd.inj.valid;
+  assign o_mnt_inj_two = mnt_cmd.inj.two;
+  assign o_mnt_inj_pos1 = mnt_cmd.inj.pos1;
+  assign o_mnt_inj_pos0 = mnt_cmd.inj.pos0;
+  assign o_mnt_data = mnt_cmd.data;
 
   always_comb begin
     for (int t = 0; t < MAX_TREES; t++) begin
@@ -210,14 +181,20 @@ module sk_update_tb
       .o_img_rvalid(o_img_rvalid),
       .i_img_rready(i_img_rready),
       .i_init_done(i_init_done),
-      .o_mnt_req(mnt_req),
-      .i_mnt_rsp(mnt_rsp),
-      .o_action_mnt_req(action_req),
-      .i_action_mnt_rsp(action_rsp),
-      .i_scrub_req(scrub_req),
-      .o_scrub_rsp(scrub_rsp),
-      .i_scrub_action_req(scrub_action_req),
-      .o_scrub_action_rsp(scrub_action_rsp),
+      .o_mnt_cmd(mnt_cmd),
+      .i_mnt_status(mnt_status),
+      .i_scrub_cmd('{valid: i_scrub_valid, mem_id: i_scrub_mem_id, row: i_scrub_row}),
+      .o_scrub_ready(o_scrub_ready),
+      .i_inj_arm(
+      '{
+          armed: i_inj_armed,
+          mem_id: i_inj_mem_id,
+          two: i_inj_two,
+          pos1: i_inj_pos1,
+          pos0: i_inj_pos0
+      }
+      ),
+      .o_inj_taken(o_inj_taken),
       .i_commit_req(
       '{
           valid: i_commit_valid,

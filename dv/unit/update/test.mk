@@ -1,5 +1,5 @@
 UPDATE_FILES := rtl/sk_pkg.sv rtl/sk_img_data.sv rtl/sk_img_write.sv rtl/sk_region_table.sv \
-	rtl/sk_commit.sv rtl/sk_mnt_arb.sv rtl/sk_update.sv dv/unit/update/sk_update_tb.sv
+	rtl/sk_commit.sv rtl/sk_mnt_head.sv rtl/sk_update.sv dv/unit/update/sk_update_tb.sv
 
 # two tree pipelines of four regions, and four pipelines of three regions with 8-slot leaves
 define update_test
@@ -27,7 +27,7 @@ endef
 $(eval $(call update_race_test,small,PROFILES=4 TREES=2 LEAF_SIZE=4 RULES=1024 REGIONS=4))
 $(eval $(call update_race_test,wide,PROFILES=8 TREES=4 LEAF_SIZE=8 RULES=2048 REGIONS=3))
 
-# a held write and a commit in the cycle its region frees, on its own because it fails
+# a held write and a commit in the cycle its region frees
 $(eval $(call cocotb_test,update_held_release))
 update_held_release_TOP := sk_update_tb
 update_held_release_MODULE := test_update_held_release

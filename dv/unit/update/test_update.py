@@ -2,8 +2,9 @@
 
 import os
 
-from update_bench import Bench, expect
+from update_bench import CMD_DELAY, CREDIT_DELAY, Bench, expect
 from update_model import (
+    ACTION_INDEX,
     COMMIT_BAD_MASK,
     COMMIT_BAD_PROFILE,
     COMMIT_NOT_ARMED,
@@ -13,6 +14,7 @@ from update_model import (
     DECERR,
     DRAINING,
     FREE,
+    LOCAL_LEAF0,
     MEM_ACTION,
     MEM_CUT0,
     MEM_CUT1,
@@ -422,8 +424,10 @@ async def scrub_requests_share_ports(dut):
         for pipeline in range(bench.trees):
             for mem in range(RANGES):
                 fill(bench, pipeline, bench.rng.randrange(bench.regions), mem)
-    await bench.settle()
-    expect(bench.stats["scrub_grants"] > 0 and bench.stats["rows"] > 0, f"{bench.stats}")
+    # rows to one memory follow its credit loop, about ten cycles a row at this rate
+    await bench.settle(limit=16000)
+    expect(bench.stats["scrub_grants"] > 0 and bench.stats["rows"] > 0 and
+           bench.stats["scrub_waits"] > 0, f"{bench.stats}")
 
 
 @cocotb.test()
@@ -533,3 +537,148 @@ async def random_updates(dut):
     expect(int(dut.o_idle.value) == 1, "not idle at the end")
     expect(codes.get(COMMIT_OK, 0) > 0, f"no commit succeeded: {codes}")
     dut._log.info("commit codes %s, stats %s", codes, bench.stats)
+
+
+async def commit_after_b(bench, profile, tree, region, plans):
+    """Arms region for the tree and commits it in the cycle after the last plan's B handshake."""
+    expect(not bench.model.bursts and all(plan.burst is None for plan in plans),
+           "bursts outstanding before the plans")
+    bench.arm(profile, tree, region)
+    last = len(bench.b_cycles) + len(plans)
+    bench.commit_after_b = (profile, 1 << tree, 0, last)
+    count = len(bench.commit_results)
+    await bench.run_until(lambda: len(bench.commit_results) > count, 4000, "commit after B")
+    expect(bench.commit_requests[-1] == bench.b_cycles[last - 1] + 1 and
+           len(bench.b_cycles) == last and not bench.model.bursts,
+           f"commit requested at {bench.commit_requests[-1]}, B taken at {bench.b_cycles[-3:]}")
+    return bench.commit_results[-1][1]
+
+
+async def retire_and_wait(bench, tree):
+    """Lets the region retired by the last commit drain, and returns a free region."""
+    await bench.run_until(lambda: bench.free_regions(tree), 80, "a free region")
+    return bench.free_regions(tree)[0]
+
+
+@cocotb.test()
+async def commit_in_cycle_after_b(dut):
+    """The last row's report reaches the region count before B, so a commit handshaken in the
+    cycle after B is accepted, for one memory, several leaf columns and the action memory."""
+    bench = await new_bench(dut, 11)
+    await configure(bench, pipelines=[0])
+    bench.b_rate, bench.w_rate = 1.0, 1.0
+    cases = [((MEM_CUT0, 6),), ((MEM_LEAF, 2 * bench.leaf_size),), ((MEM_ACTION, 5),),
+             ((MEM_SPLIT0 + 3, 2), (MEM_LEAF, bench.leaf_size), (MEM_CUT1, 3))]
+    for free_period in (None, 8):
+        bench.free_period = free_period
+        for case in cases:
+            region = await retire_and_wait(bench, 0)
+            plans = [fill(bench, 0, region, mem, count=count) for mem, count in case]
+            code = await commit_after_b(bench, 0, 0, region, plans)
+            expect(code == COMMIT_OK and all(p.burst.final_resp() == OKAY for p in plans),
+                   f"case {case} free period {free_period}: commit {code}")
+    bench.free_period = None
+    await bench.settle()
+
+
+@cocotb.test()
+async def partial_strobe_rows(dut):
+    """A partial strobe in the middle or on the last row of a burst at full load: the other rows
+    land, B is SLVERR after them, the region count returns to zero and a commit is accepted."""
+    bench = await new_bench(dut, 12)
+    await configure(bench, pipelines=[0])
+    bench.b_rate, bench.w_rate = 1.0, 1.0
+    bench.free_period = 8
+    cases = [(MEM_CUT0, 6, 2), (MEM_CUT1, 5, 4), (MEM_SPLIT0 + 1, 4, 6), (MEM_SPLIT0, 3, 11),
+             (MEM_LEAF, bench.leaf_size + 2, 4 * (bench.leaf_size + 1) + 3), (MEM_ACTION, 4, 3),
+             (MEM_ACTION, 3, 1)]
+    for mem, count, fault in cases:
+        region = await retire_and_wait(bench, 0)
+        landed = len(bench.landings)
+        plan = fill(bench, 0, region, mem, count=count, strobe_fault=fault)
+        code = await commit_after_b(bench, 0, 0, region, [plan])
+        written = len(bench.landings) - landed
+        expect(plan.burst.final_resp() == SLVERR and written == count - 1 and
+               code == COMMIT_OK and bench.model.region(0, region).pending == 0,
+               f"memory {mem}, {count} rows, fault on beat {fault}: response"
+               f" {plan.burst.final_resp()}, {written} rows written, commit {code}")
+    bench.free_period = None
+    await bench.settle()
+
+
+@cocotb.test()
+async def image_credit_loop(dut):
+    """One image row per memory in flight: a long burst to one memory lands a row every credit
+    loop when every cycle is free, and one in every free cycle when one in eight is."""
+    bench = await new_bench(dut, 13)
+    await configure(bench, pipelines=[0])
+    bench.b_rate, bench.w_rate = 1.0, 1.0
+    loop = CMD_DELAY + 1 + CREDIT_DELAY + 1
+    for free_period, gap in ((None, loop), (8, max(loop, 8))):
+        bench.free_period = free_period
+        first = len(bench.landings)
+        fill(bench, 0, 1, MEM_CUT0, count=12)
+        await bench.settle()
+        cycles = [c for c, _, _ in bench.landings[first:]]
+        gaps = {b - a for a, b in zip(cycles, cycles[1:])}
+        expect(len(cycles) == 12 and gaps == {gap},
+               f"free period {free_period}: landings {cycles}, expected a gap of {gap}")
+    expect(bench.stats["credit_waits"] >= 20, f"rows never waited for a credit: {bench.stats}")
+
+    # rows to different memories do not wait for each other's credits
+    bench.free_period = None
+    first = len(bench.landings)
+    plan = fill(bench, 0, 1, MEM_LEAF, count=bench.leaf_size)
+    await bench.settle()
+    cycles = [c for c, _, _ in bench.landings[first:]]
+    expect(len(cycles) == bench.leaf_size and cycles[-1] - cycles[0] < 4 * bench.leaf_size,
+           f"leaf columns landed at {cycles}")
+    expect(plan.burst.final_resp() == OKAY, "leaf burst refused")
+
+
+@cocotb.test()
+async def image_rows_ahead_of_scrub(dut):
+    """A scrub command always waiting: every finished row with its credit goes first, and the
+    scrub commands take the other cycles."""
+    bench = await new_bench(dut, 14)
+    await configure(bench, pipelines=[0])
+    bench.scrub_rate, bench.w_rate = 1.0, 1.0
+    for mem in (MEM_CUT0, MEM_LEAF, MEM_SPLIT0 + 5, MEM_ACTION, MEM_CUT1):
+        fill(bench, 0, 2, mem)
+    await bench.settle()
+    expect(bench.stats["scrub_waits"] > 0 and bench.stats["scrub_grants"] > 0 and
+           bench.stats["rows"] > 0, f"{bench.stats}")
+
+
+@cocotb.test()
+async def injection_marks_armed_memory(dut):
+    """Marks go with the first image row to the armed memory only, exactly once, and never with
+    a scrub command to that memory."""
+    bench = await new_bench(dut, 15)
+    await configure(bench, pipelines=[0])
+    rng = bench.rng
+    leaf = LOCAL_LEAF0 + rng.randrange(bench.leaf_size)
+    for target, mem, count in ((MEM_CUT1, MEM_CUT1, 3), (leaf, MEM_LEAF, 2 * bench.leaf_size),
+                               (ACTION_INDEX, MEM_ACTION, 2)):
+        marks = (target, rng.randrange(2), rng.randrange(1 << 10), rng.randrange(1 << 10))
+        bench.arm_injection(*marks)
+        first = len(bench.injections)
+        # scrub traffic and rows to other memories leave the arm alone
+        bench.scrub_rate = 0.5
+        fill(bench, 0, 1, MEM_CUT0, count=4)
+        await bench.settle()
+        bench.scrub_rate = 0.0
+        await bench.run(20)
+        expect(bench.inj_arm == marks and len(bench.injections) == first,
+               f"marks for memory {target} taken early: {bench.injections[first:]}")
+        plan = fill(bench, 0, 1, mem, count=count)
+        await bench.settle()
+        rows = [(i, r) for _, i, r in bench.landings if i == target]
+        taken = bench.injections[first:]
+        expect(bench.inj_arm is None and len(taken) == 1 and taken[0][1] == target and
+               plan.burst.final_resp() == OKAY,
+               f"marks for memory {target}: taken {taken}, rows written there {rows[-4:]}")
+        sent = [c for c, i, _ in bench.landings if i == target]
+        expect(taken[0][2] == next(r for c, i, r in bench.landings if i == target and
+                                   c > taken[0][0]) and len(sent) >= 1,
+               f"marks went with row {taken[0][2]}, not the first row after arming")

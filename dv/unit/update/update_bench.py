@@ -1,4 +1,5 @@
-"""Cycle-stepped bench for sk_update: drivers, the emulated root and key line, and checks."""
+"""Cycle-stepped bench for sk_update: drivers, the emulated root, key line and memory slots,
+and checks."""
 
 import random
 from collections import deque
@@ -9,12 +10,20 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 import cocotb
 from update_model import (
+    ACTION_DATA_W,
     ACTION_INDEX,
+    ACTION_WORDS,
+    CUT_DATA_W,
     FREE,
+    LEAF_DATA_W,
     LOCAL_LEAF0,
     MAX_TREES,
+    MEM_ACTION,
+    MEM_LEAF,
+    MEM_SPLIT0,
     OKAY,
     SLVERR,
+    SPLIT_DATA_W,
     TREE_MEMS,
     CheckError,
     UpdateModel,
@@ -23,8 +32,6 @@ from update_model import (
 
 CLOCK_NS = 10
 MEMS = MAX_TREES * TREE_MEMS + 1
-ROW_BITS = 16
-ROW_DATA_BITS = 512
 DESC_BITS = 17
 LAST_READ_STAGE = 34
 FIRST_DRAIN_STAGE = 3
@@ -32,6 +39,32 @@ ROOT_STAGE = 2
 FULL_STROBE = (1 << 16) - 1
 # a burst whose region is free or active must be taken within this many cycles
 AW_WAIT_LIMIT = 24
+
+# A command in the head register in cycle h enters its memory's slot at the end of cycle
+# h + CMD_DELAY. A slot event in cycle e reaches the head input in cycle e + STATUS_DELAY, where
+# it is registered and then summed into the burst counts in the following cycle.
+CMD_DELAY = 2
+STATUS_DELAY = 2
+CREDIT_DELAY = STATUS_DELAY + 1
+COUNT_DELAY = STATUS_DELAY + 2
+NEVER = 1 << 62
+LANDED, SCRUB_CORRECTED, SCRUB_UNCORRECTABLE, SCRUB_FREED = 8, 4, 2, 1
+
+
+def row_width(index):
+    """Data bits a memory keeps from a command."""
+    if index == ACTION_INDEX:
+        return ACTION_WORDS * ACTION_DATA_W
+    local = index % TREE_MEMS
+    return CUT_DATA_W if local < MEM_SPLIT0 else SPLIT_DATA_W if local < LOCAL_LEAF0 else \
+        LEAF_DATA_W
+
+
+@dataclass
+class Slot:
+    """The image and scrub entries of one memory, as (row, data, marks, first usable cycle)."""
+    image: tuple = None
+    scrub: tuple = None
 
 
 def image_address(mem, pipeline, region, offset):
@@ -130,7 +163,9 @@ class Bench:
         self.w_rate = 1.0
         self.b_rate = 1.0
         self.r_rate = 1.0
+        # chance of a free cycle per memory, or a fixed free cycle in every free_period
         self.mnt_rate = 1.0
+        self.free_period = None
         self.scrub_rate = 0.0
         self.drain_override = None
         self.force_valids = False
@@ -140,7 +175,7 @@ class Bench:
         self.desc = [[self.empty_desc() for _ in range(MAX_TREES)] for _ in range(profiles)]
         self.reset_traffic()
         self.stats = {"bursts": 0, "rows": 0, "b": 0, "commits": 0, "errors": 0, "scrub_grants": 0,
-                      "aw_held_cycles": 0}
+                      "aw_held_cycles": 0, "scrub_waits": 0, "credit_waits": 0, "injections": 0}
 
     @staticmethod
     def empty_desc():
@@ -169,7 +204,24 @@ class Bench:
         self.error_due = deque()
         self.b_offered = False
         self.b_handshakes = 0
+        self.b_cycles = []
+        self.commit_after_b = None
         self.error_pulses = 0
+        self.reset_slots()
+
+    def reset_slots(self):
+        self.slots = [Slot() for _ in range(MEMS)]
+        self.status_due = {}
+        self.counts_due = {}
+        # rows completed on the W channel, oldest first, as (cycle, memory, row)
+        self.finished = deque()
+        # first cycle in which the head may send the next image row to a memory
+        self.credit_ready = [0] * MEMS
+        self.scrub_current = None
+        self.scrub_busy = set()
+        self.inj_arm = None
+        self.injections = []
+        self.previous = None
 
     # driving
     def drive(self, name, value):
@@ -183,8 +235,9 @@ class Bench:
                      "i_img_awburst", "i_img_wdata", "i_img_wstrb", "i_img_wlast", "i_img_arid",
                      "i_img_arlen", "i_commit_profile", "i_commit_mask", "i_commit_spill",
                      "i_bounds_pipeline", "i_bounds_region", "i_bounds_mem", "i_bounds_first",
-                     "i_bounds_last", "i_scrub_valid", "i_scrub_row", "i_mnt_rvalid",
-                     "i_drain_root_epoch", "i_drain_busy", "i_drain_oldest_epoch"):
+                     "i_bounds_last", "i_scrub_valid", "i_scrub_mem_id", "i_scrub_row",
+                     "i_mnt_status", "i_inj_armed", "i_inj_mem_id", "i_inj_two", "i_inj_pos1",
+                     "i_inj_pos0", "i_drain_root_epoch", "i_drain_busy", "i_drain_oldest_epoch"):
             self.drive(name, 0)
         cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
         await self.reset(4)
@@ -289,6 +342,20 @@ class Bench:
             value |= word << (DESC_BITS * tree)
         return value
 
+    def arm_injection(self, index, two, pos1, pos0):
+        """Arms marks for the next image row to one memory, as the ECC unit does."""
+        self.inj_arm = (index, two, pos1, pos0)
+
+    def depth_of(self, index):
+        if index == ACTION_INDEX:
+            return self.model.depth[MEM_ACTION]
+        local = index % TREE_MEMS
+        return self.model.depth[MEM_LEAF if local >= LOCAL_LEAF0 else local]
+
+    def rows_in_flight(self):
+        return bool(self.finished) or any(s.image is not None for s in self.slots) or \
+            bool(self.counts_due)
+
     def exists(self, index):
         if index == ACTION_INDEX:
             return True
@@ -341,21 +408,33 @@ class Bench:
         r_ready = int(rng.random() < self.r_rate)
         self.drive("i_img_rready", r_ready)
 
-        mnt_ready = 0
-        scrub_valid = 0
-        mnt_rvalid = rng.getrandbits(MEMS)
-        for index in range(MEMS):
-            if rng.random() < self.mnt_rate:
-                mnt_ready |= 1 << index
-            if rng.random() < self.scrub_rate:
-                scrub_valid |= 1 << index
-        scrub_row = rng.getrandbits(ROW_BITS)
-        self.drive("i_mnt_ready", mnt_ready)
-        self.drive("i_mnt_rvalid", mnt_rvalid)
-        self.drive("i_scrub_valid", scrub_valid)
-        self.drive("i_scrub_row", scrub_row)
+        # slot status of this cycle, the scrubber's next command and the injection arm
+        status = 0
+        if self.rst_n:
+            for index, bits in self.status_due.pop(self.now, {}).items():
+                status |= bits << (4 * index)
+        self.drive("i_mnt_status", status)
+        if self.scrub_current is None and self.rst_n and self.scrub_rate and \
+                rng.random() < self.scrub_rate:
+            idle = [i for i in range(MEMS) if self.exists(i) and i not in self.scrub_busy]
+            if idle:
+                index = rng.choice(idle)
+                self.scrub_current = (index, rng.randrange(self.depth_of(index)))
+        self.drive("i_scrub_valid", int(self.scrub_current is not None))
+        if self.scrub_current is not None:
+            self.drive("i_scrub_mem_id", self.scrub_current[0])
+            self.drive("i_scrub_row", self.scrub_current[1])
+        arm = self.inj_arm if self.rst_n else None
+        self.drive("i_inj_armed", int(arm is not None))
+        if arm is not None:
+            for name, value in zip(("mem_id", "two", "pos1", "pos0"), arm):
+                self.drive(f"i_inj_{name}", value)
 
         # the control port sends no commit until two cycles after the previous commit point
+        if self.commit_after_b is not None and len(self.b_cycles) == self.commit_after_b[3] and \
+                self.b_cycles[-1] == self.now - 1:
+            self.commit_next = self.commit_after_b[:3]
+            self.commit_after_b = None
         commit = None
         if self.commit_next is not None and self.rst_n and self.now >= self.commit_allowed:
             commit = self.commit_next
@@ -396,15 +475,13 @@ class Bench:
         self.drive("i_drain_oldest_epoch", drain[2])
 
         await ReadOnly()
-        self.sample(commit, bounds, b_ready, r_ready, mnt_ready, scrub_valid, scrub_row,
-                    mnt_rvalid, drain)
+        self.sample(commit, bounds, b_ready, r_ready, arm, drain)
 
-    def sample(self, commit, bounds, b_ready, r_ready, mnt_ready, scrub_valid, scrub_row,
-               mnt_rvalid, drain):
+    def sample(self, commit, bounds, b_ready, r_ready, arm, drain):
         dut = self.dut
         model = self.model
         now = self.now
-        outstanding = bool(model.bursts) or bool(self.reads)
+        outstanding = bool(model.bursts) or bool(self.reads) or self.rows_in_flight()
         # nothing is known before the first clock edge of the reset
         if now == 1:
             return
@@ -419,6 +496,9 @@ class Bench:
                 raise CheckError(f"a ready is high during reset at cycle {now}")
             if bvalid or rvalid or int(dut.o_commit_rsp_valid.value):
                 raise CheckError(f"a valid is high during reset at cycle {now}")
+            if int(dut.o_mnt_valid.value) or int(dut.o_inj_taken.value):
+                raise CheckError(f"maintenance command during reset at cycle {now}")
+            self.reset_slots()
             return
         if not self.init_done and (awready or arready):
             raise CheckError(f"image port ready before initialization at cycle {now}")
@@ -507,51 +587,15 @@ class Bench:
         # data channel
         if self.w_current is not None and wready:
             data, strobe, last = self.w_current
-            model.w_beat(data, strobe, last, now)
+            finished = model.w_beat(data, strobe, last, now)
+            if finished is not None:
+                self.finished.append((now,) + finished)
             self.w_current = None
 
-        # maintenance ports and the scrubber's share
-        mnt_valid = int(dut.o_mnt_valid.value)
-        mnt_write = int(dut.o_mnt_write.value)
-        scrub_ready = int(dut.o_scrub_ready.value)
-        scrub_rvalid = int(dut.o_scrub_rvalid.value)
-        rows = data_bus = None
-        data_bits = MEMS * ROW_DATA_BITS
-        for index in range(MEMS):
-            bit = 1 << index
-            if not self.exists(index):
-                if (mnt_valid | scrub_ready | scrub_rvalid) & bit:
-                    raise CheckError(f"memory {index} does not exist but its port is active")
-                continue
-            if bool(scrub_rvalid & bit) != bool(mnt_rvalid & bit):
-                raise CheckError(f"scrub read return of memory {index} not passed on")
-            image = mnt_valid & mnt_write & bit
-            if image:
-                if scrub_ready & bit:
-                    raise CheckError(f"scrubber granted memory {index} while an image row waits")
-                if mnt_ready & bit:
-                    if rows is None:
-                        rows = int(dut.o_mnt_row.value)
-                    if data_bus is None:
-                        data_bus = str(dut.o_mnt_data.value)
-                    row = rows >> (ROW_BITS * index) & 0xFFFF
-                    # rows of idle memories may hold unknown bits, so only this slice is converted
-                    top = data_bits - ROW_DATA_BITS * index
-                    data = int(data_bus[top - ROW_DATA_BITS:top], 2)
-                    model.landing(index, row, data, now)
-                    self.landings.append((now, index, row))
-                    self.stats["rows"] += 1
-            else:
-                if bool(mnt_valid & bit) != bool(scrub_valid & bit) or bool(scrub_ready & bit) != \
-                        bool(mnt_ready & bit):
-                    raise CheckError(f"scrub request of memory {index} not passed on at cycle {now}")
-                if scrub_valid & bit:
-                    if rows is None:
-                        rows = int(dut.o_mnt_row.value)
-                    if rows >> (ROW_BITS * index) & 0xFFFF != scrub_row:
-                        raise CheckError(f"scrub row of memory {index} changed on its way")
-                    if mnt_ready & bit:
-                        self.stats["scrub_grants"] += 1
+        self.check_command(arm)
+        self.run_slots()
+        for burst in self.counts_due.pop(now, []):
+            model.counted(burst, now)
 
         # write responses, checked when first offered
         if bvalid and not self.b_offered:
@@ -559,6 +603,7 @@ class Bench:
             self.stats["b"] += 1
         if bvalid and b_ready:
             self.b_handshakes += 1
+            self.b_cycles.append(now)
             if int(dut.o_img_bresp.value) != OKAY:
                 self.error_due.append(now + 1)
                 self.stats["errors"] += 1
@@ -598,6 +643,117 @@ class Bench:
         # idle means no image burst in progress
         if int(dut.o_idle.value) and outstanding:
             raise CheckError(f"idle while a burst is outstanding at cycle {now}")
+
+    def check_command(self, arm):
+        """Checks the head register against the row, scrub and injection inputs of the cycle
+        before, and puts the command into its memory's slot."""
+        dut = self.dut
+        now = self.now
+        previous = self.previous
+        self.previous = {"scrub": self.scrub_current, "scrub_ready": int(dut.o_scrub_ready.value),
+                         "taken": int(dut.o_inj_taken.value), "arm": arm}
+        valid = int(dut.o_mnt_valid.value)
+        scrub = valid and int(dut.o_mnt_scrub.value)
+        image = valid and not scrub
+        index = int(dut.o_mnt_mem_id.value) if valid else None
+        row = int(dut.o_mnt_row.value) if valid else None
+        inj = int(dut.o_mnt_inj_valid.value) if valid else 0
+        # a taken injection disarms from the next cycle on
+        if self.previous["taken"]:
+            if arm is None:
+                raise CheckError(f"injection taken while nothing is armed at cycle {now}")
+            self.inj_arm = None
+        if self.previous["scrub"] is not None and self.previous["scrub_ready"]:
+            self.scrub_busy.add(self.previous["scrub"][0])
+            self.scrub_current = None
+        if valid and not self.exists(index):
+            raise CheckError(f"command to absent memory {index} at cycle {now}")
+
+        # the finished row goes out in the first cycle its memory's credit is back
+        due = None
+        if self.finished:
+            done, target, target_row = self.finished[0]
+            due = max(done + 1, self.credit_ready[target]) + 1
+        if image:
+            if due is None:
+                raise CheckError(f"image row to memory {index} with no finished row at cycle {now}")
+            if (index, row) != (target, target_row) or now != due:
+                raise CheckError(f"image row to memory {index} row {row} at cycle {now}, expected"
+                                 f" memory {target} row {target_row} at cycle"
+                                 f" {due if due < NEVER else 'after its landed report'}")
+            self.finished.popleft()
+            self.stats["credit_waits"] += int(due > done + 2)
+        elif due == now:
+            raise CheckError(f"row for memory {target} not sent with its credit back at cycle {now}")
+
+        if previous is not None:
+            if previous["scrub"] is not None and not previous["scrub_ready"]:
+                self.stats["scrub_waits"] += 1
+            if bool(image) == bool(previous["scrub_ready"]):
+                raise CheckError(f"scrub ready {previous['scrub_ready']} in the cycle before"
+                                 f" cycle {now}, which carries {'an image row' if image else 'none'}")
+            granted = previous["scrub"] is not None and previous["scrub_ready"]
+            if bool(scrub) != granted or scrub and (index, row) != previous["scrub"]:
+                raise CheckError(f"scrub command {index}/{row} at cycle {now}, expected"
+                                 f" {previous['scrub'] if granted else None}")
+            marks = previous["arm"]
+            wanted = image and marks is not None and marks[0] == index
+            if bool(previous["taken"]) != bool(wanted) or bool(inj) != bool(wanted):
+                raise CheckError(f"injection marks {inj}, taken {previous['taken']} for a command"
+                                 f" to memory {index} at cycle {now}, armed {marks}")
+            if inj:
+                got = (index, int(dut.o_mnt_inj_two.value), int(dut.o_mnt_inj_pos1.value),
+                       int(dut.o_mnt_inj_pos0.value))
+                if got != marks:
+                    raise CheckError(f"injection marks {got}, armed {marks} at cycle {now}")
+                self.injections.append((now, index, row))
+                self.stats["injections"] += 1
+        elif inj:
+            raise CheckError(f"injection marks after reset at cycle {now}")
+
+        # command into its slot: image entries never overrun, thanks to the credits
+        if image:
+            slot = self.slots[index]
+            if slot.image is not None:
+                raise CheckError(f"second image row to memory {index} before its landed report")
+            width = row_width(index)
+            data = int(str(dut.o_mnt_data.value)[-width:], 2)
+            slot.image = (row, data, inj, now + CMD_DELAY + 1)
+            self.credit_ready[index] = NEVER
+        elif scrub:
+            slot = self.slots[index]
+            if slot.scrub is not None:
+                raise CheckError(f"second scrub command to memory {index}")
+            slot.scrub = (row, None, 0, now + CMD_DELAY + 1)
+            self.stats["scrub_grants"] += 1
+
+    def free_cycle(self, index):
+        if self.free_period is not None:
+            return self.now % self.free_period == index % self.free_period
+        return self.rng.random() < self.mnt_rate
+
+    def run_slots(self):
+        """Every memory in a free cycle writes its image entry, or else reads its scrub row."""
+        now = self.now
+        for index in range(MEMS):
+            slot = self.slots[index]
+            if slot.image is None and slot.scrub is None or not self.free_cycle(index):
+                continue
+            report = self.status_due.setdefault(now + STATUS_DELAY, {})
+            if slot.image is not None and slot.image[3] <= now:
+                row, data, _, _ = slot.image
+                burst = self.model.landing(index, row, data, now)
+                self.landings.append((now, index, row))
+                self.stats["rows"] += 1
+                report[index] = report.get(index, 0) | LANDED
+                self.counts_due.setdefault(now + COUNT_DELAY, []).append(burst)
+                self.credit_ready[index] = now + CREDIT_DELAY
+                slot.image = None
+            elif slot.scrub is not None and slot.scrub[3] <= now:
+                outcome = self.rng.choice((0, 0, SCRUB_CORRECTED, SCRUB_UNCORRECTABLE))
+                report[index] = report.get(index, 0) | outcome | SCRUB_FREED
+                slot.scrub = None
+                self.scrub_busy.discard(index)
 
     # the root's view of a commit: select flip at the point, key-visible two cycles later
     def root_commit(self, commit, event, now):

@@ -344,9 +344,10 @@ class UpdateModel:
             self.table[burst.pipeline][burst.region].pending -= 1
             return None
         self.expected_rows.setdefault(target, []).append((row, pack_row(burst.mem, beats), burst))
-        return target
+        return target, row
 
     def landing(self, target, row, data, cycle):
+        """Checks a row written to its memory; its counts move only once the report is counted."""
         queue = self.expected_rows.get(target, [])
         if not queue:
             raise CheckError(f"unexpected write to memory {target} row {row} at cycle {cycle}")
@@ -358,6 +359,13 @@ class UpdateModel:
         if region.state != FREE:
             raise CheckError(f"row landed in {STATE_NAMES[region.state]} region"
                              f" {burst.pipeline}/{burst.region} at cycle {cycle}")
+        return burst
+
+    def counted(self, burst, cycle):
+        region = self.table[burst.pipeline][burst.region]
+        if region.state != FREE:
+            raise CheckError(f"row counted in {STATE_NAMES[region.state]} region"
+                             f" {burst.pipeline}/{burst.region} at cycle {cycle}")
         region.pending -= 1
         burst.unlanded -= 1
 
@@ -367,7 +375,8 @@ class UpdateModel:
         burst = self.bursts[0]
         if burst.beats_seen != burst.beats or burst.unlanded != 0:
             raise CheckError(f"write response at cycle {cycle} before burst {burst.addr:#x} finished"
-                             f" ({burst.beats_seen}/{burst.beats} beats, {burst.unlanded} rows to land)")
+                             f" ({burst.beats_seen}/{burst.beats} beats, {burst.unlanded} rows"
+                             f" not counted landed)")
         if bid != burst.awid or resp != burst.final_resp():
             raise CheckError(f"write response id {bid} resp {resp}, expected id {burst.awid}"
                              f" resp {burst.final_resp()} for {burst.addr:#x} at cycle {cycle}")

@@ -1,0 +1,265 @@
+module sk_mnt_head
+  import sk_pkg::*;
+#(
+    parameter int TREES = 4,
+    parameter int LEAF_SIZE = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  img_row_t i_row,
+    output logic     o_row_ready,
+
+    input  scrub_cmd_t i_scrub_cmd,
+    output logic       o_scrub_ready,
+
+    input  inj_arm_t i_inj_arm,
+    output logic     o_inj_taken,
+
+    output mnt_cmd_t    o_mnt_cmd,
+    input  mnt_status_t i_mnt_status[MNT_MEMS],
+
+    output logic [3:0] o_landed_count[BURSTS],
+    output logic       o_busy
+);
+
+  localparam int COUNT_W = 4;
+
+  function automatic logic [MNT_MEMS-1:0] present_memories();
+    logic [MNT_MEMS-1:0] present;
+    for (int i = 0; i < MNT_MEMS; i++) begin
+      present[i] = mnt_mem_exists(i, TREES, LEAF_SIZE);
+    end
+    return present;
+  endfunction
+
+  localparam logic [MNT_MEMS-1:0] PRESENT = present_memories();
+
+  // landed reports, registered on entry
+  logic [MNT_MEMS-1:0] landed_r;
+  logic [MNT_MEMS-1:0] credit_r;
+  logic [MNT_MEMS-1:0] credit;
+  logic [BURST_TAG_W-1:0] tag_r[MNT_MEMS];
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < MNT_MEMS; i++) begin
+      if (!i_rst_n) begin
+        landed_r[i] <= 1'b0;
+      end else begin
+        landed_r[i] <= PRESENT[i] && i_mnt_status[i].landed;
+      end
+    end
+  end
+
+  // a credit is usable in the cycle its report shows in landed_r
+  assign credit = credit_r | landed_r;
+
+  // image rows first, then the scrubber
+  logic row_credit;
+  logic send_image;
+  logic send_scrub;
+  logic inject;
+
+  always_comb begin
+    row_credit = 1'b0;
+    for (int i = 0; i < MNT_MEMS; i++) begin
+      if (i_row.mem_id == MEM_ID_W'(i)) begin
+        row_credit = credit[i];
+      end
+    end
+  end
+
+  assign send_image = i_row.valid && row_credit;
+  assign send_scrub = !send_image && i_scrub_cmd.valid;
+  assign inject = send_image && i_inj_arm.armed && i_inj_arm.mem_id == i_row.mem_id;
+
+  assign o_row_ready = row_credit;
+  assign o_scrub_ready = !send_image;
+  assign o_inj_taken = inject;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < MNT_MEMS; i++) begin
+      if (!i_rst_n) begin
+        credit_r[i] <= PRESENT[i];
+      end else if (send_image && i_row.mem_id == MEM_ID_W'(i)) begin
+        credit_r[i] <= 1'b0;
+      end else begin
+        credit_r[i] <= PRESENT[i] && credit[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < MNT_MEMS; i++) begin
+      if (!i_rst_n) begin
+        tag_r[i] <= '0;
+      end else if (send_image && i_row.mem_id == MEM_ID_W'(i)) begin
+        tag_r[i] <= i_row.tag;
+      end
+    end
+  end
+
+  // command register; data is loaded only with an image row and is not reset
+  logic cmd_valid_r;
+  logic cmd_scrub_r;
+  logic [MEM_ID_W-1:0] cmd_mem_id_r;
+  logic [ROW_W-1:0] cmd_row_r;
+  inj_t cmd_inj_r;
+  logic [MAX_ROW_DATA_W-1:0] cmd_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_valid_r <= 1'b0;
+      cmd_scrub_r <= 1'b0;
+      cmd_mem_id_r <= '0;
+      cmd_row_r <= '0;
+      cmd_inj_r <= '0;
+    end else begin
+      cmd_valid_r <= send_image || send_scrub;
+      cmd_inj_r   <= '0;
+      if (send_image) begin
+        cmd_scrub_r <= 1'b0;
+        cmd_mem_id_r <= i_row.mem_id;
+        cmd_row_r <= i_row.row;
+        cmd_inj_r <= '{
+            valid: inject,
+            two: i_inj_arm.two,
+            pos1: i_inj_arm.pos1,
+            pos0: i_inj_arm.pos0
+        };
+      end else if (send_scrub) begin
+        cmd_scrub_r <= 1'b1;
+        cmd_mem_id_r <= i_scrub_cmd.mem_id;
+        cmd_row_r <= i_scrub_cmd.row;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send_image) begin
+      cmd_data_r <= i_row.data;
+    end
+  end
+
+  assign o_mnt_cmd = '{
+          valid: cmd_valid_r,
+          scrub: cmd_scrub_r,
+          mem_id: cmd_mem_id_r,
+          row: cmd_row_r,
+          inj: cmd_inj_r,
+          data: cmd_data_r
+      };
+
+  // landed rows per burst tag
+  logic [COUNT_W-1:0] count_r[BURSTS];
+  logic landing_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < BURSTS; t++) begin
+      if (!i_rst_n) begin
+        count_r[t] <= '0;
+      end else begin
+        logic [COUNT_W-1:0] sum;
+        sum = '0;
+        for (int i = 0; i < MNT_MEMS; i++) begin
+          if (landed_r[i] && tag_r[i] == BURST_TAG_W'(t)) begin
+            sum = sum + COUNT_W'(1);
+          end
+        end
+        count_r[t] <= sum;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      landing_r <= 1'b0;
+    end else begin
+      landing_r <= landed_r != '0;
+    end
+  end
+
+  assign o_landed_count = count_r;
+  assign o_busy = (PRESENT & ~credit_r) != '0 || landing_r;
+
+  logic unused_status;
+  always_comb begin
+    unused_status = 1'b0;
+    for (int i = 0; i < MNT_MEMS; i++) begin
+      unused_status ^= ^{i_mnt_status[i].scrub_corrected, i_mnt_status[i].scrub_uncorrectable,
+                         i_mnt_status[i].scrub_freed};
+    end
+  end
+
+`ifndef SYNTHESIS
+  // rows sent and not yet reported, per memory
+  int outstanding[MNT_MEMS];
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < MNT_MEMS; i++) begin
+      if (!i_rst_n) begin
+        outstanding[i] <= 0;
+      end else begin
+        outstanding[i] <= outstanding[i] - int'(landed_r[i]) +
+            int'(send_image && i_row.mem_id == MEM_ID_W'(i));
+      end
+    end
+  end
+
+  logic credit_overrun;
+  logic credit_doubled;
+  logic landed_idle;
+  logic absent_status;
+  always_comb begin
+    credit_overrun = 1'b0;
+    credit_doubled = 1'b0;
+    landed_idle = 1'b0;
+    absent_status = 1'b0;
+    for (int i = 0; i < MNT_MEMS; i++) begin
+      if (outstanding[i] > 1) credit_overrun = 1'b1;
+      if (landed_r[i] && credit_r[i]) credit_doubled = 1'b1;
+      if (landed_r[i] && outstanding[i] == 0) landed_idle = 1'b1;
+      if (!PRESENT[i] && i_mnt_status[i] != '0) absent_status = 1'b1;
+    end
+  end
+
+  a_credit_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !credit_overrun);
+
+  a_credit_doubled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !credit_doubled);
+
+  a_landed_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !landed_idle);
+
+  a_absent_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !absent_status);
+
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_image && send_scrub));
+
+  a_inj_image_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mnt_cmd.inj.valid |-> o_mnt_cmd.valid && !o_mnt_cmd.scrub);
+
+  a_inj_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj_taken |-> i_inj_arm.armed);
+
+  a_command_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_cmd.valid |-> mnt_mem_exists(
+      int'(o_mnt_cmd.mem_id), TREES, LEAF_SIZE
+  ));
+
+  a_row_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row.valid && !o_row_ready |=> i_row.valid && $stable(
+      i_row
+  ));
+
+  a_scrub_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scrub_cmd.valid && !o_scrub_ready |=> i_scrub_cmd.valid && $stable(
+      i_scrub_cmd
+  ));
+`endif
+
+endmodule
