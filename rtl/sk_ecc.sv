@@ -4,7 +4,7 @@ module sk_ecc
     parameter  int TREES     = 4,
     parameter  int LEAF_SIZE = 8,
     parameter  int RULES     = 32768,
-    localparam int MEMS      = MAX_TREES * TREE_MEMS + 1,
+    localparam int MEMS      = MNT_MEMS,
     localparam int LOST_W    = $clog2(2 * MEMS + 1)
 ) (
     input logic i_clk,
@@ -14,23 +14,12 @@ module sk_ecc
     input ecc_report_t i_report       [MAX_TREES][TREE_MEMS],
     input ecc_report_t i_action_report,
 
-    // maintenance ports as the memories see them
-    input mnt_req_t i_mem_req       [MAX_TREES][TREE_MEMS],
-    input mnt_rsp_t i_mem_rsp       [MAX_TREES][TREE_MEMS],
-    input mnt_req_t i_action_mem_req,
-    input mnt_rsp_t i_action_mem_rsp,
-
-    // scrub and repair requests
-    output mnt_req_t o_scrub_req       [MAX_TREES][TREE_MEMS],
-    input  mnt_rsp_t i_scrub_rsp       [MAX_TREES][TREE_MEMS],
-    output mnt_req_t o_scrub_action_req,
-    input  mnt_rsp_t i_scrub_action_rsp,
-
-    // error injection
-    output inj_t o_inj             [MAX_TREES][TREE_MEMS],
-    input  logic i_inj_taken       [MAX_TREES][TREE_MEMS],
-    output inj_t o_action_inj,
-    input  logic i_action_inj_taken,
+    // maintenance network
+    input  mnt_status_t i_mnt_status [MEMS],
+    output scrub_cmd_t  o_scrub_cmd,
+    input  logic        i_scrub_ready,
+    output inj_arm_t    o_inj_arm,
+    input  logic        i_inj_taken,
 
     // scrubber control
     input  logic        i_scrub_enable,
@@ -69,32 +58,18 @@ module sk_ecc
   // one index per memory, equal to its memory ID
   localparam int ACTION_INDEX = int'(MEM_ID_ACTION);
 
-  ecc_report_t key_report[MEMS];
+  ecc_report_t key_report  [MEMS];
   ecc_report_t scrub_report[MEMS];
-  mnt_req_t mem_req[MEMS];
-  mnt_rsp_t mem_rsp[MEMS];
-  mnt_req_t scrub_req[MEMS];
-  mnt_rsp_t scrub_rsp[MEMS];
 
   for (genvar pipeline = 0; pipeline < MAX_TREES; pipeline++) begin : g_pipeline
     for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_memory
-      localparam int INDEX = pipeline * TREE_MEMS + memory;
-
-      assign key_report[INDEX] = i_report[pipeline][memory];
-      assign mem_req[INDEX] = i_mem_req[pipeline][memory];
-      assign mem_rsp[INDEX] = i_mem_rsp[pipeline][memory];
-      assign scrub_rsp[INDEX] = i_scrub_rsp[pipeline][memory];
-      assign o_scrub_req[pipeline][memory] = scrub_req[INDEX];
+      assign key_report[pipeline*TREE_MEMS+memory] = i_report[pipeline][memory];
     end
   end
 
   assign key_report[ACTION_INDEX] = i_action_report;
-  assign mem_req[ACTION_INDEX] = i_action_mem_req;
-  assign mem_rsp[ACTION_INDEX] = i_action_mem_rsp;
-  assign scrub_rsp[ACTION_INDEX] = i_scrub_action_rsp;
-  assign o_scrub_action_req = scrub_req[ACTION_INDEX];
 
-  // scrubber and repair engine
+  // scrub rounds, repairs and scrub credits
   logic repair_valid;
   logic [MEM_ID_W-1:0] repair_mem_id;
   logic [ROW_W-1:0] repair_row;
@@ -109,10 +84,9 @@ module sk_ecc
       .i_enable       (i_scrub_enable),
       .i_interval     (i_scrub_interval),
       .o_passes       (o_scrub_passes),
-      .i_mem_req      (mem_req),
-      .i_mem_rsp      (mem_rsp),
-      .o_scrub_req    (scrub_req),
-      .i_scrub_rsp    (scrub_rsp),
+      .i_mnt_status   (i_mnt_status),
+      .o_scrub_cmd    (o_scrub_cmd),
+      .i_scrub_ready  (i_scrub_ready),
       .o_report       (scrub_report),
       .i_repair_valid (repair_valid),
       .i_repair_mem_id(repair_mem_id),
@@ -148,71 +122,44 @@ module sk_ecc
       .o_lost_count      (o_lost_count)
   );
 
-  // injection, held at the named memory until its next write takes it
-  logic inject_armed_r;
-  logic [MEM_ID_W-1:0] inject_mem_id_r;
-  logic inject_two_r;
-  logic [INJ_POS_W-1:0] inject_pos0_r;
-  logic [INJ_POS_W-1:0] inject_pos1_r;
-  logic [MAX_TREES-1:0][TREE_MEMS-1:0] tree_taken;
-  logic inject_taken;
+  // injection, armed until an image row to its memory takes it
+  inj_arm_t inj_arm_r;
 
-  for (genvar pipeline = 0; pipeline < MAX_TREES; pipeline++) begin : g_inj_pipeline
-    for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_inj_memory
-      localparam logic [MEM_ID_W-1:0] MEM_ID = MEM_ID_W'(pipeline * TREE_MEMS + memory);
-
-      always_comb begin
-        o_inj[pipeline][memory] = '0;
-        o_inj[pipeline][memory].valid = inject_armed_r && (inject_mem_id_r == MEM_ID);
-        o_inj[pipeline][memory].two = inject_two_r;
-        o_inj[pipeline][memory].pos0 = inject_pos0_r;
-        o_inj[pipeline][memory].pos1 = inject_pos1_r;
-      end
-
-      assign tree_taken[pipeline][memory] = i_inj_taken[pipeline][memory];
-    end
-  end
-
-  always_comb begin
-    o_action_inj = '0;
-    o_action_inj.valid = inject_armed_r && (inject_mem_id_r == MEM_ID_ACTION);
-    o_action_inj.two = inject_two_r;
-    o_action_inj.pos0 = inject_pos0_r;
-    o_action_inj.pos1 = inject_pos1_r;
-  end
-
-  assign inject_taken = (|tree_taken) || i_action_inj_taken;
-
-  // a new command wins over a write that takes the old one in the same cycle
+  // a new command wins over a row that takes the old one in the same cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inject_armed_r <= 1'b0;
-      inject_mem_id_r <= '0;
-      inject_two_r <= 1'b0;
-      inject_pos0_r <= '0;
-      inject_pos1_r <= '0;
+      inj_arm_r <= '0;
     end else if (i_inject) begin
-      inject_armed_r <= i_inject_arm;
-      inject_mem_id_r <= i_inject_mem_id;
-      inject_two_r <= i_inject_two;
-      inject_pos0_r <= i_inject_pos0;
-      inject_pos1_r <= i_inject_pos1;
-    end else if (inject_taken) begin
-      inject_armed_r <= 1'b0;
+      inj_arm_r.armed <= i_inject_arm;
+      inj_arm_r.mem_id <= i_inject_mem_id;
+      inj_arm_r.two <= i_inject_two;
+      inj_arm_r.pos0 <= i_inject_pos0;
+      inj_arm_r.pos1 <= i_inject_pos1;
+    end else if (i_inj_taken) begin
+      inj_arm_r.armed <= 1'b0;
     end
   end
 
-  assign o_inject_armed = inject_armed_r;
+  assign o_inj_arm = inj_arm_r;
+  assign o_inject_armed = inj_arm_r.armed;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
 
   a_taken_when_armed :
-  assert property (disable iff (!i_rst_n) inject_taken |-> inject_armed_r);
+  assert property (disable iff (!i_rst_n) i_inj_taken |-> inj_arm_r.armed && mnt_mem_exists(
+      int'(inj_arm_r.mem_id), TREES, LEAF_SIZE
+  ));
 
-  a_taken_once :
-  assert property (disable iff (!i_rst_n) $onehot0({tree_taken, i_action_inj_taken}));
+  a_disarm_on_taken :
+  assert property (disable iff (!i_rst_n) i_inj_taken && !i_inject |=> !inj_arm_r.armed);
+
+  a_new_command_wins :
+  assert property (disable iff (!i_rst_n) i_inject |=> inj_arm_r.armed == $past(i_inject_arm));
+
+  a_arm_only_by_command :
+  assert property (disable iff (!i_rst_n) !$past(i_inject) |-> !$rose(inj_arm_r.armed));
 
   a_uncorrectable_flagged :
   assert property (disable iff (!i_rst_n) o_log_overflow |-> o_uncorrectable);

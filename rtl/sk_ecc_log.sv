@@ -3,7 +3,7 @@ module sk_ecc_log
 #(
     parameter  int TREES     = 4,
     parameter  int LEAF_SIZE = 8,
-    localparam int MEMS      = MAX_TREES * TREE_MEMS + 1,
+    localparam int MEMS      = MNT_MEMS,
     localparam int LOST_W    = $clog2(2 * MEMS + 1)
 ) (
     input  logic                       i_clk,
@@ -37,15 +37,6 @@ module sk_ecc_log
   localparam int ENTRY_W = 1 + MEM_ID_W + ROW_W;
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
 
-  function automatic logic mem_exists(int index);
-    int pipeline;
-    int local_index;
-    if (index == int'(MEM_ID_ACTION)) return 1'b1;
-    pipeline = index / TREE_MEMS;
-    local_index = index % TREE_MEMS;
-    return pipeline < TREES && (local_index < LOCAL_LEAF0 || local_index - LOCAL_LEAF0 < LEAF_SIZE);
-  endfunction
-
   // stage 1: one report per memory, uncorrectable first
   logic [MEMS-1:0] report_valid_r;
   logic [MEMS-1:0] report_uncorrectable_r;
@@ -54,7 +45,7 @@ module sk_ecc_log
   logic [ROW_W-1:0] report_row_r[MEMS];
 
   for (genvar index = 0; index < MEMS; index++) begin : g_merge
-    if (mem_exists(index)) begin : g_on
+    if (mnt_mem_exists(index, TREES, LEAF_SIZE)) begin : g_on
       logic key_valid;
       logic key_uncorrectable;
       logic scrub_valid;
@@ -168,7 +159,8 @@ module sk_ecc_log
       repair_valid_r <= 1'b0;
     end else begin
       corrected_r <= winner_corrected && !repeat_last;
-      repair_valid_r <= winner_corrected;
+      // a scrub read writes its own correction back, so only key reads queue a repair
+      repair_valid_r <= winner_corrected && !winner_scrub_r;
       if (winner_corrected && !repeat_last) begin
         corr_last_valid_r <= 1'b1;
         corr_last_mem_id_r <= winner_mem_id_r;
@@ -266,7 +258,7 @@ module sk_ecc_log
     assert property (disable iff (!i_rst_n)
         i_scrub_report[index].valid |-> i_scrub_report[index].mem_id == MEM_ID_W'(index));
 
-    if (!mem_exists(index)) begin : g_absent
+    if (!mnt_mem_exists(index, TREES, LEAF_SIZE)) begin : g_absent
       a_absent_quiet :
       assert property (disable iff (!i_rst_n)
           !i_key_report[index].valid && !i_scrub_report[index].valid);
@@ -279,6 +271,11 @@ module sk_ecc_log
   a_uncorrectable_first :
   assert property (disable iff (!i_rst_n)
       (|uncorrectable_valid) |-> (|(pick & uncorrectable_valid)));
+
+  a_repair_from_key_read :
+  assert property (disable iff (!i_rst_n) o_repair_valid |-> $past(
+      winner_corrected && !winner_scrub_r
+  ));
 
   a_every_report_accounted :
   assert property (disable iff (!i_rst_n) (|report_valid_r) |=> 32'(lost_r) + 1 == $past(

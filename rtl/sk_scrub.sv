@@ -4,20 +4,19 @@ module sk_scrub
     parameter  int TREES     = 4,
     parameter  int LEAF_SIZE = 8,
     parameter  int RULES     = 32768,
-    localparam int MEMS      = MAX_TREES * TREE_MEMS + 1
+    localparam int MEMS      = MNT_MEMS
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_enable,
     input  logic        [        15:0] i_interval,
     output logic        [        31:0] o_passes,
-    // only the granted writes of the memory side are watched
+    // landed reports belong to the image credits of the head
     // verilator lint_off UNUSEDSIGNAL
-    input  mnt_req_t                   i_mem_req      [MEMS],
-    input  mnt_rsp_t                   i_mem_rsp      [MEMS],
+    input  mnt_status_t                i_mnt_status   [MEMS],
     // verilator lint_on UNUSEDSIGNAL
-    output mnt_req_t                   o_scrub_req    [MEMS],
-    input  mnt_rsp_t                   i_scrub_rsp    [MEMS],
+    output scrub_cmd_t                 o_scrub_cmd,
+    input  logic                       i_scrub_ready,
     output ecc_report_t                o_report       [MEMS],
     input  logic                       i_repair_valid,
     input  logic        [MEM_ID_W-1:0] i_repair_mem_id,
@@ -26,15 +25,7 @@ module sk_scrub
 
   localparam int ACTION_INDEX = int'(MEM_ID_ACTION);
   localparam int QUEUE_DEPTH = 4;
-
-  function automatic logic mem_exists(int index);
-    int pipeline;
-    int local_index;
-    if (index == ACTION_INDEX) return 1'b1;
-    pipeline = index / TREE_MEMS;
-    local_index = index % TREE_MEMS;
-    return pipeline < TREES && (local_index < LOCAL_LEAF0 || local_index - LOCAL_LEAF0 < LEAF_SIZE);
-  endfunction
+  localparam int ID_SPACE = 1 << MEM_ID_W;
 
   function automatic int mem_depth(int index);
     int local_index;
@@ -50,14 +41,18 @@ module sk_scrub
     int depth;
     depth = 2;
     for (int index = 0; index < MEMS; index++) begin
-      if (mem_exists(index) && mem_depth(index) > depth) depth = mem_depth(index);
+      if (mnt_mem_exists(index, TREES, LEAF_SIZE) && mem_depth(index) > depth) begin
+        depth = mem_depth(index);
+      end
     end
     return depth;
   endfunction
 
   function automatic logic [MEMS-1:0] existing();
     logic [MEMS-1:0] mask;
-    for (int index = 0; index < MEMS; index++) mask[index] = mem_exists(index);
+    for (int index = 0; index < MEMS; index++) begin
+      mask[index] = mnt_mem_exists(index, TREES, LEAF_SIZE);
+    end
     return mask;
   endfunction
 
@@ -66,6 +61,46 @@ module sk_scrub
   localparam logic [SCRUB_ROW_W-1:0] LAST_ROW = SCRUB_ROW_W'(DEEPEST - 1);
   localparam logic [MEMS-1:0] EXISTING = existing();
 
+  function automatic logic [MEMS-1:0][SCRUB_ROW_W-1:0] row_masks();
+    logic [MEMS-1:0][SCRUB_ROW_W-1:0] masks;
+    for (int index = 0; index < MEMS; index++) begin
+      masks[index] = EXISTING[index] ? SCRUB_ROW_W'(mem_depth(index) - 1) : '0;
+    end
+    return masks;
+  endfunction
+
+  localparam logic [MEMS-1:0][SCRUB_ROW_W-1:0] ROW_MASKS = row_masks();
+
+  // command register towards the head
+  logic cmd_valid_r;
+  logic cmd_repair_r;
+  logic [MEM_ID_W-1:0] cmd_mem_id_r;
+  logic [ROW_W-1:0] cmd_row_r;
+  logic [MEMS-1:0] cmd_select_r;
+  logic handshake;
+  logic load;
+
+  assign handshake = cmd_valid_r && i_scrub_ready;
+  assign load = !cmd_valid_r || i_scrub_ready;
+
+  // scrub credits, one per memory
+  logic [MEMS-1:0] credit_r;
+  logic [MEMS-1:0] freed;
+  logic [MEMS-1:0] taken;
+  logic [MEMS-1:0] offered;
+  logic [MEMS-1:0] available;
+  logic [ID_SPACE-1:0] available_by_id;
+
+  assign taken = handshake ? cmd_select_r : '0;
+  assign offered = cmd_valid_r ? cmd_select_r : '0;
+  assign available = credit_r & ~offered;
+  assign available_by_id = ID_SPACE'(available);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) credit_r <= EXISTING;
+    else credit_r <= (credit_r & ~taken) | freed;
+  end
+
   // rounds: one row of every memory per interval
   logic [15:0] interval;
   logic [15:0] timer_r;
@@ -73,23 +108,23 @@ module sk_scrub
   logic round_done;
   logic round_start;
   logic [MEMS-1:0] pending_r;
-  logic [MEMS-1:0] scrub_grant;
+  logic [MEMS-1:0] pending_nxt;
   logic [SCRUB_ROW_W-1:0] row_r;
-  logic [SCRUB_ROW_W-1:0] row1_r;
-  logic [SCRUB_ROW_W-1:0] row2_r;
+  logic [SCRUB_ROW_W-1:0] row_nxt;
   logic [31:0] passes_r;
   logic pass_end_r;
+  logic round_in_register;
+  logic [MEMS-1:0] round_pick;
+  logic round_load;
 
   assign interval = (i_interval == '0) ? 16'd1 : i_interval;
-  // a round ends in the cycle of its last grant, so an interval of 1 reads every cycle
-  assign round_done = round_active_r && ((pending_r & ~scrub_grant) == '0);
+  assign round_in_register = cmd_valid_r && !cmd_repair_r;
+  // a round ends in the cycle its last command is handed over
+  assign round_done = round_active_r && (pending_r == '0) && (!round_in_register || i_scrub_ready);
   assign round_start = i_enable && (timer_r == '0) && (!round_active_r || round_done);
 
-  logic [SCRUB_ROW_W-1:0] row_nxt;
-  logic [MEMS-1:0] pending_nxt;
-
   assign row_nxt = !round_done ? row_r : (row_r == LAST_ROW) ? '0 : row_r + 1'b1;
-  assign pending_nxt = round_start ? EXISTING : (pending_r & ~scrub_grant);
+  assign pending_nxt = round_start ? EXISTING : round_load ? pending_r & ~round_pick : pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -114,68 +149,64 @@ module sk_scrub
     end
   end
 
-  // row of the reads that return now
-  always_ff @(posedge i_clk) begin
-    row1_r <= row_r;
-    row2_r <= row1_r;
-  end
-
   assign o_passes = passes_r;
 
-  // repair queue, fed by corrected errors and drained by the engine
-  typedef enum logic [2:0] {
-    ENGINE_IDLE   = 3'd0,
-    ENGINE_READ   = 3'd1,
-    ENGINE_WAIT   = 3'd2,
-    ENGINE_RETURN = 3'd3,
-    ENGINE_WRITE  = 3'd4
-  } engine_state_e;
-
-  engine_state_e engine_state_r;
-  logic [MEMS-1:0] engine_select_r;
-  logic [MEM_ID_W-1:0] engine_mem_id_r;
-  logic [ROW_W-1:0] engine_row_r;
-  logic [MAX_ROW_DATA_W-1:0] engine_data_r;
-  logic engine_dirty_r;
-
+  // repair queue, fed by corrected key reads that the log took
   logic [QUEUE_DEPTH-1:0] queue_valid_r;
   logic [MEM_ID_W-1:0] queue_mem_id_r[QUEUE_DEPTH];
   logic [ROW_W-1:0] queue_row_r[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] queue_valid_nxt;
   logic [MEM_ID_W-1:0] queue_mem_id_nxt[QUEUE_DEPTH];
   logic [ROW_W-1:0] queue_row_nxt[QUEUE_DEPTH];
-  logic queue_pop;
+  logic [QUEUE_DEPTH-1:0] repair_ready;
+  logic [QUEUE_DEPTH-1:0] repair_pick;
+  logic [QUEUE_DEPTH-1:0] shift;
+  logic repair_load;
   logic queue_push;
   logic duplicate;
 
-  assign queue_pop = (engine_state_r == ENGINE_IDLE) && queue_valid_r[0];
+  // the oldest repair whose memory holds its credit goes first
+  always_comb begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      repair_ready[slot] = queue_valid_r[slot] && available_by_id[queue_mem_id_r[slot]];
+    end
+  end
+
+  assign repair_pick = repair_ready & (~repair_ready + 1'b1);
+  assign repair_load = load && (|repair_ready);
 
   always_comb begin
-    duplicate = (engine_state_r != ENGINE_IDLE) && (engine_mem_id_r == i_repair_mem_id) &&
-        (engine_row_r == i_repair_row);
+    logic removed;
+    removed = 1'b0;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      removed |= repair_pick[slot];
+      shift[slot] = repair_load && removed;
+    end
+  end
+
+  always_comb begin
+    duplicate = cmd_valid_r && cmd_repair_r && (cmd_mem_id_r == i_repair_mem_id) &&
+        (cmd_row_r == i_repair_row);
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
       duplicate |= queue_valid_r[slot] && (queue_mem_id_r[slot] == i_repair_mem_id) &&
           (queue_row_r[slot] == i_repair_row);
     end
   end
 
-  // a full queue drops the request and leaves the row to the scrubber
-  assign queue_push = i_repair_valid && !duplicate && (!queue_valid_r[QUEUE_DEPTH-1] || queue_pop);
+  // a full queue drops the request and leaves the row to the rounds
+  assign queue_push = i_repair_valid && !duplicate &&
+      (!queue_valid_r[QUEUE_DEPTH-1] || repair_load);
 
   always_comb begin
     logic placed;
-    queue_valid_nxt = queue_valid_r;
-    queue_mem_id_nxt = queue_mem_id_r;
-    queue_row_nxt = queue_row_r;
-
-    if (queue_pop) begin
-      for (int slot = 0; slot < QUEUE_DEPTH - 1; slot++) begin
-        queue_valid_nxt[slot] = queue_valid_r[slot+1];
-        queue_mem_id_nxt[slot] = queue_mem_id_r[slot+1];
-        queue_row_nxt[slot] = queue_row_r[slot+1];
-      end
-      queue_valid_nxt[QUEUE_DEPTH-1] = 1'b0;
+    for (int slot = 0; slot < QUEUE_DEPTH - 1; slot++) begin
+      queue_valid_nxt[slot] = shift[slot] ? queue_valid_r[slot+1] : queue_valid_r[slot];
+      queue_mem_id_nxt[slot] = shift[slot] ? queue_mem_id_r[slot+1] : queue_mem_id_r[slot];
+      queue_row_nxt[slot] = shift[slot] ? queue_row_r[slot+1] : queue_row_r[slot];
     end
+    queue_valid_nxt[QUEUE_DEPTH-1] = queue_valid_r[QUEUE_DEPTH-1] && !shift[QUEUE_DEPTH-1];
+    queue_mem_id_nxt[QUEUE_DEPTH-1] = queue_mem_id_r[QUEUE_DEPTH-1];
+    queue_row_nxt[QUEUE_DEPTH-1] = queue_row_r[QUEUE_DEPTH-1];
 
     placed = 1'b0;
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
@@ -198,237 +229,108 @@ module sk_scrub
     queue_row_r <= queue_row_nxt;
   end
 
-  // one engine serves every memory, because corrected errors are rare; it reads a
-  // row and writes it back corrected unless the row was written since the read
-  logic engine_request;
-  logic engine_write;
-  logic [MEMS-1:0] engine_grants;
-  logic engine_grant;
-  logic return_valid;
-  logic return_corrected;
-  logic return_uncorrectable;
-  logic [MAX_ROW_DATA_W-1:0] return_data;
-  logic watched_write;
-  logic [ROW_W-1:0] watched_row;
-  logic foreign_write;
+  // next command: a repair, else the lowest memory still owed a round read
+  logic [MEMS-1:0] round_ready;
+  logic [SCRUB_ROW_W-1:0] round_mask;
+  logic [MEM_ID_W-1:0] round_mem_id;
+  logic [MEM_ID_W-1:0] repair_pick_mem_id;
+  logic [ROW_W-1:0] repair_pick_row;
+  logic [MEMS-1:0] repair_select;
 
-  assign engine_request = (engine_state_r == ENGINE_READ) ||
-      (engine_state_r == ENGINE_WRITE && !engine_dirty_r);
-  assign engine_write = (engine_state_r == ENGINE_WRITE);
-  assign engine_grant = |engine_grants;
+  assign round_ready = pending_r & available;
+  assign round_pick  = round_ready & (~round_ready + 1'b1);
+  assign round_load  = load && !(|repair_ready) && (|round_ready);
 
   always_comb begin
-    return_valid = 1'b0;
-    return_corrected = 1'b0;
-    return_uncorrectable = 1'b0;
-    return_data = '0;
-    watched_write = 1'b0;
-    watched_row = '0;
+    round_mask   = '0;
+    round_mem_id = '0;
     for (int index = 0; index < MEMS; index++) begin
-      if (EXISTING[index]) begin
-        return_valid |= engine_select_r[index] && i_scrub_rsp[index].rvalid;
-        return_corrected |= engine_select_r[index] && (|i_scrub_rsp[index].rcorrected);
-        return_uncorrectable |= engine_select_r[index] && (|i_scrub_rsp[index].runcorrectable);
-        return_data |= i_scrub_rsp[index].rdata & {MAX_ROW_DATA_W{engine_select_r[index]}};
-        watched_write |= engine_select_r[index] && i_mem_req[index].valid &&
-            i_mem_req[index].write && i_mem_rsp[index].ready;
-        watched_row |= i_mem_req[index].row & {ROW_W{engine_select_r[index]}};
-      end
+      round_mask |= ROW_MASKS[index] & {SCRUB_ROW_W{round_pick[index]}};
+      round_mem_id |= MEM_ID_W'(index) & {MEM_ID_W{round_pick[index]}};
     end
   end
 
-  assign foreign_write = watched_write && (watched_row == engine_row_r) &&
-      !(engine_write && engine_grant);
+  always_comb begin
+    repair_pick_mem_id = '0;
+    repair_pick_row = '0;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      repair_pick_mem_id |= queue_mem_id_r[slot] & {MEM_ID_W{repair_pick[slot]}};
+      repair_pick_row |= queue_row_r[slot] & {ROW_W{repair_pick[slot]}};
+    end
+    for (int index = 0; index < MEMS; index++) begin
+      repair_select[index] = EXISTING[index] && (repair_pick_mem_id == MEM_ID_W'(index));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      engine_state_r <= ENGINE_IDLE;
-      engine_select_r <= '0;
-      engine_mem_id_r <= '0;
-      engine_row_r <= '0;
-      engine_dirty_r <= 1'b0;
-    end else begin
-      case (engine_state_r)
-        ENGINE_IDLE: begin
-          if (queue_pop) begin
-            engine_state_r <= ENGINE_READ;
-            engine_mem_id_r <= queue_mem_id_r[0];
-            engine_row_r <= queue_row_r[0];
-            for (int index = 0; index < MEMS; index++) begin
-              engine_select_r[index] <= EXISTING[index] && (queue_mem_id_r[0] == MEM_ID_W'(index));
-            end
-          end
-        end
-        ENGINE_READ: begin
-          if (engine_grant) engine_state_r <= ENGINE_WAIT;
-        end
-        ENGINE_WAIT: begin
-          engine_state_r <= ENGINE_RETURN;
-        end
-        ENGINE_RETURN: begin
-          engine_state_r <= (return_corrected && !return_uncorrectable) ? ENGINE_WRITE : ENGINE_IDLE;
-        end
-        ENGINE_WRITE: begin
-          if (engine_dirty_r || engine_grant) engine_state_r <= ENGINE_IDLE;
-        end
-        default: begin
-          engine_state_r <= ENGINE_IDLE;
-        end
-      endcase
-
-      if (engine_state_r == ENGINE_READ) engine_dirty_r <= 1'b0;
-      else if (foreign_write) engine_dirty_r <= 1'b1;
+      cmd_valid_r <= 1'b0;
+      cmd_repair_r <= 1'b0;
+      cmd_mem_id_r <= '0;
+      cmd_row_r <= '0;
+      cmd_select_r <= '0;
+    end else if (load) begin
+      cmd_valid_r  <= repair_load || round_load;
+      cmd_repair_r <= repair_load;
+      if (repair_load) begin
+        cmd_mem_id_r <= repair_pick_mem_id;
+        cmd_row_r <= repair_pick_row;
+        cmd_select_r <= repair_select;
+      end else begin
+        cmd_mem_id_r <= round_mem_id;
+        cmd_row_r <= ROW_W'(row_r & round_mask);
+        cmd_select_r <= round_pick;
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (engine_state_r == ENGINE_RETURN) engine_data_r <= return_data;
+  always_comb begin
+    o_scrub_cmd = '0;
+    o_scrub_cmd.valid = cmd_valid_r;
+    o_scrub_cmd.mem_id = cmd_mem_id_r;
+    o_scrub_cmd.row = cmd_row_r;
   end
 
-  logic [ROW_W-1:0] engine_row_nxt;
-
-  assign engine_row_nxt = queue_pop ? queue_row_r[0] : engine_row_r;
-
-  // maintenance port of each memory; a waiting request keeps its owner
-  for (genvar index = 0; index < MEMS; index++) begin : g_port
+  // outcomes, reported with the row sent to each memory
+  for (genvar index = 0; index < MEMS; index++) begin : g_memory
     if (EXISTING[index]) begin : g_on
-      localparam logic [SCRUB_ROW_W-1:0] ROW_MASK = SCRUB_ROW_W'(mem_depth(index) - 1);
+      logic [ROW_W-1:0] sent_row_r;
 
-      logic request_r;
-      logic engine_owner_r;
-      logic request_write_r;
-      logic [ROW_W-1:0] request_row_r;
-      logic grant;
-      logic waiting;
-      logic engine_grant_here;
-      logic foreign_write_here;
-      logic dirty_nxt;
-      logic engine_write_nxt;
-      logic engine_here_nxt;
-      logic engine_owner_nxt;
-      logic request_nxt;
-
-      assign grant = request_r && i_scrub_rsp[index].ready;
-      assign waiting = request_r && !grant;
-      assign scrub_grant[index] = grant && !engine_owner_r;
-      assign engine_grants[index] = grant && engine_owner_r;
-      assign engine_grant_here = engine_grants[index];
-
-      // The request is registered next to the memory, because the engine state
-      // reaches every port and is too slow to drive the memories directly. The
-      // engine's next step is worked out here from this port's own grant and
-      // write traffic, which stand for the engine's whenever it has this memory.
-      assign foreign_write_here = i_mem_req[index].valid && i_mem_req[index].write &&
-          i_mem_rsp[index].ready && (i_mem_req[index].row == engine_row_r) &&
-          !(engine_write && engine_grant_here);
-      assign dirty_nxt = (engine_state_r != ENGINE_READ) && (engine_dirty_r || foreign_write_here);
-
-      always_comb begin
-        engine_write_nxt = 1'b0;
-        engine_here_nxt  = 1'b0;
-        unique case (engine_state_r)
-          ENGINE_IDLE: begin
-            engine_here_nxt = queue_pop && (queue_mem_id_r[0] == MEM_ID_W'(index));
-          end
-          ENGINE_READ: begin
-            engine_here_nxt = engine_select_r[index] && !engine_grant_here;
-          end
-          ENGINE_RETURN: begin
-            engine_write_nxt = engine_select_r[index] && (|i_scrub_rsp[index].rcorrected) &&
-                !(|i_scrub_rsp[index].runcorrectable);
-            engine_here_nxt = engine_write_nxt && !dirty_nxt;
-          end
-          ENGINE_WRITE: begin
-            engine_write_nxt = engine_select_r[index] && !engine_dirty_r && !engine_grant_here;
-            engine_here_nxt  = engine_write_nxt && !dirty_nxt;
-          end
-          default: begin
-          end
-        endcase
-      end
-
-      // the engine goes first, because a repair holds a port for one grant only
-      assign engine_owner_nxt = waiting ? engine_owner_r : engine_here_nxt;
-      assign request_nxt = engine_owner_nxt ? engine_here_nxt : pending_nxt[index];
+      assign freed[index] = i_mnt_status[index].scrub_freed;
 
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          request_r <= 1'b0;
-          engine_owner_r <= 1'b0;
-          request_write_r <= 1'b0;
-          request_row_r <= '0;
-        end else begin
-          request_r <= request_nxt;
-          engine_owner_r <= engine_owner_nxt;
-          request_write_r <= engine_owner_nxt && engine_write_nxt;
-          request_row_r <= engine_owner_nxt ? engine_row_nxt : ROW_W'(row_nxt & ROW_MASK);
-        end
+        if (!i_rst_n) sent_row_r <= '0;
+        else if (taken[index]) sent_row_r <= cmd_row_r;
       end
-
-      always_comb begin
-        o_scrub_req[index] = '0;
-        o_scrub_req[index].valid = request_r;
-        o_scrub_req[index].write = request_write_r;
-        o_scrub_req[index].row = request_row_r;
-        o_scrub_req[index].data = engine_data_r;
-      end
-
-      logic engine_return;
-      logic return_corrected_here;
-      logic return_uncorrectable_here;
-
-      // every read return of the memory is a scrub or repair read
-      assign engine_return = (engine_state_r == ENGINE_RETURN) && engine_select_r[index];
-      assign return_corrected_here = |i_scrub_rsp[index].rcorrected;
-      assign return_uncorrectable_here = |i_scrub_rsp[index].runcorrectable;
 
       always_comb begin
         o_report[index] = '0;
-        o_report[index].valid = i_scrub_rsp[index].rvalid &&
-            (return_corrected_here || return_uncorrectable_here);
-        o_report[index].uncorrectable = return_uncorrectable_here;
+        o_report[index].valid = i_mnt_status[index].scrub_corrected ||
+            i_mnt_status[index].scrub_uncorrectable;
+        o_report[index].uncorrectable = i_mnt_status[index].scrub_uncorrectable;
         o_report[index].mem_id = MEM_ID_W'(index);
-        o_report[index].row = engine_return ? engine_row_r : ROW_W'(row2_r & ROW_MASK);
+        o_report[index].row = sent_row_r;
       end
 
 `ifndef SYNTHESIS
-      logic waiting_r;
-      logic [ROW_W-1:0] request_row_past_r;
-      logic request_write_past_r;
-      logic engine_owner_past_r;
-
-      always_ff @(posedge i_clk) begin
-        waiting_r <= waiting;
-        request_row_past_r <= request_row_r;
-        request_write_past_r <= request_write_r;
-        engine_owner_past_r <= engine_owner_r;
-      end
-
-      a_request_held :
+      a_outcome_outstanding :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          waiting_r && !engine_owner_past_r |-> request_r && !request_write_r &&
-          request_row_r == request_row_past_r);
+          o_report[index].valid |-> !credit_r[index]);
 
-      a_engine_read_held :
+      a_uncorrectable_frees :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          waiting_r && engine_owner_past_r && !request_write_past_r |-> request_r &&
-          request_row_r == request_row_past_r);
+          i_mnt_status[index].scrub_uncorrectable |-> i_mnt_status[index].scrub_freed &&
+          !i_mnt_status[index].scrub_corrected);
 
-      a_engine_request_selected :
+      a_sent_row_in_memory :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          request_r && engine_owner_r |-> engine_select_r[index] && engine_request);
-
-      a_row_in_memory :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          request_r |-> 32'(request_row_r) < mem_depth(
+          cmd_valid_r && cmd_select_r[index] |-> 32'(cmd_row_r) < mem_depth(
           index
       ));
 `endif
     end else begin : g_off
-      assign o_scrub_req[index] = '0;
+      assign freed[index] = 1'b0;
       assign o_report[index] = '0;
-      assign scrub_grant[index] = 1'b0;
-      assign engine_grants[index] = 1'b0;
     end
   end
 
@@ -440,32 +342,50 @@ module sk_scrub
   default clocking @(posedge i_clk);
   endclocking
 
-  a_engine_one_port :
-  assert property (disable iff (!i_rst_n) $onehot0(engine_grants));
+  a_credit_taken_once :
+  assert property (disable iff (!i_rst_n) cmd_valid_r |-> (cmd_select_r & ~credit_r) == '0);
 
-  a_engine_one_memory :
-  assert property (disable iff (!i_rst_n) engine_state_r != ENGINE_IDLE |-> $onehot(
-      engine_select_r
+  a_freed_outstanding :
+  assert property (disable iff (!i_rst_n) (freed & credit_r) == '0);
+
+  a_command_existing :
+  assert property (disable iff (!i_rst_n) cmd_valid_r |-> $onehot(
+      cmd_select_r
+  ) && (cmd_select_r & ~EXISTING) == '0 && mnt_mem_exists(
+      int'(cmd_mem_id_r), TREES, LEAF_SIZE
   ));
 
-  a_return_in_time :
-  assert property (disable iff (!i_rst_n) engine_state_r == ENGINE_RETURN |-> return_valid);
+  a_command_id :
+  assert property (disable iff (!i_rst_n) cmd_valid_r |-> cmd_select_r[cmd_mem_id_r]);
 
-  a_no_write_after_uncorrectable :
-  assert property (disable iff (!i_rst_n)
-      engine_state_r == ENGINE_RETURN && return_uncorrectable |=> engine_state_r == ENGINE_IDLE);
+  a_command_held :
+  assert property (disable iff (!i_rst_n) cmd_valid_r && !i_scrub_ready |=> cmd_valid_r && $stable(
+      cmd_mem_id_r
+  ) && $stable(
+      cmd_row_r
+  ) && $stable(
+      cmd_repair_r
+  ));
+
+  a_absent_quiet :
+  assert property (disable iff (!i_rst_n) (credit_r & ~EXISTING) == '0);
 
   a_queue_packed :
   assert property (disable iff (!i_rst_n) ((queue_valid_r + 1'b1) & queue_valid_r) == '0);
 
+  a_repair_existing :
+  assert property (disable iff (!i_rst_n) i_repair_valid |-> mnt_mem_exists(
+      int'(i_repair_mem_id), TREES, LEAF_SIZE
+  ));
+
   a_round_rows_held :
   assert property (disable iff (!i_rst_n) round_active_r && !round_done |=> $stable(row_r));
 
+  a_round_one_each :
+  assert property (disable iff (!i_rst_n) round_start |-> pending_r == '0);
+
   a_passes_on_wrap :
   assert property (disable iff (!i_rst_n) passes_r != $past(passes_r) |-> $past(row_r == '0));
-
-  a_grant_pending :
-  assert property (disable iff (!i_rst_n) (scrub_grant & ~pending_r) == '0);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-"""Memories, error reports and the error log as the interface specification defines them."""
+"""Memories, error reports, the scrubber and the error log as the specification defines them."""
 
 from collections import deque
 
@@ -18,6 +18,10 @@ LEAF_BITS, LEAF_STORED = 500, 510
 ACTION_BITS, ACTION_STORED = 29, 36
 
 NONE, SINGLE, DOUBLE = 0, 1, 2
+
+REPAIR_QUEUE = 4
+# a taken report reaches the repair queue this many cycles after it reaches the unit
+REPAIR_DELAY = 3
 
 
 def share(rules, trees):
@@ -115,6 +119,11 @@ class Memory:
         else:
             self.errors.pop(row, None)
 
+    def repair(self, row):
+        """Write-back of a corrected row: every word returns to its stored data."""
+        if not self.has_error(row, DOUBLE):
+            self.errors.pop(row, None)
+
     def plant(self, row, word, kind):
         states = list(self.row_errors(row))
         states[word] = kind
@@ -154,12 +163,13 @@ class LogModel:
         self.reports = 0
 
     def cycle(self, reports):
+        """Take one report of the cycle and return it."""
         if not reports:
-            return
+            return None
         self.reports += len(reports)
-        uncorrectable = [report for report in reports if report.uncorrectable]
-        pool = uncorrectable if uncorrectable else reports
-        winner = min(pool, key=lambda report: report.mem_id)
+        winner = min(
+            reports, key=lambda report: (not report.uncorrectable, report.mem_id, report.scrub)
+        )
         lost = len(reports) - 1
         if lost:
             self.lost += lost
@@ -174,6 +184,174 @@ class LogModel:
         elif self.corr_last != (winner.mem_id, winner.row):
             self.corrected += 1
             self.corr_last = (winner.mem_id, winner.row)
+        return winner
 
     def pop(self):
         return self.log.popleft() if self.log else None
+
+
+class Command:
+    __slots__ = ("mem_id", "row", "repair")
+
+    def __init__(self, mem_id, row, repair):
+        self.mem_id = mem_id
+        self.row = row
+        self.repair = repair
+
+    def __repr__(self):
+        kind = "repair" if self.repair else "round read"
+        return f"{kind} of memory {self.mem_id:#x} row {self.row}"
+
+
+class ScrubModel:
+    """Scrub credits, rounds and the repair queue, one cycle behind the unit.
+
+    The command offered in cycle k is known only from the unit's output in k + 1,
+    so resolve() settles cycle k once that output has been seen.
+    """
+
+    def __init__(self, memory_map):
+        self.map = memory_map
+        self.credit = {mem_id: True for mem_id in memory_map.ids}
+        self.queue = []
+        self.round = -1
+        self.pending = set()
+        self.last_round_handshake = None
+        self.offered = None
+        self.sent_row = {}
+        self.requests = {}
+        self.enable_last = None
+        self.enable_before = None
+        self.stats = {
+            "repairs_queued": 0,
+            "repairs_sent": 0,
+            "repairs_duplicate": 0,
+            "repairs_full": 0,
+            "round_reads": 0,
+            "credit_stalls": 0,
+        }
+        self.first_offer = {}
+        self.last_handshake = {}
+
+    def round_row(self, round_index, mem_id):
+        return (round_index % self.map.deepest) % self.map.depth(mem_id)
+
+    def rounds_done(self):
+        if self.pending or self.round < 0:
+            return max(self.round, 0)
+        offered = self.offered
+        if offered is not None and not offered.repair:
+            return self.round
+        return self.round + 1
+
+    def passes(self):
+        return self.rounds_done() // self.map.deepest
+
+    def request(self, cycle, mem_id, row):
+        self.requests[cycle + REPAIR_DELAY] = (mem_id, row)
+
+    def note_enable(self, cycle, enable):
+        self.enable_before = self.enable_last
+        if enable:
+            self.enable_last = cycle
+
+    def resolve(self, cycle, offered_now, ready, freed):
+        """Settle cycle `cycle`, in which `ready` and `freed` were driven.
+
+        offered_now is the (mem_id, row) the unit offers in the next cycle, or None.
+        Returns an error message or None.
+        """
+        offered = self.offered
+        handshake = offered is not None and ready
+        load = offered is None or ready
+        available = {mem_id for mem_id, held in self.credit.items() if held}
+        if offered is not None:
+            available.discard(offered.mem_id)
+        queue_before = list(self.queue)
+
+        if handshake:
+            self.credit[offered.mem_id] = False
+            self.sent_row[offered.mem_id] = offered.row
+            if offered.repair:
+                self.stats["repairs_sent"] += 1
+            else:
+                self.stats["round_reads"] += 1
+                self.last_round_handshake = cycle
+                self.last_handshake[self.round] = cycle
+
+        popped = False
+        if not load:
+            if offered_now != (offered.mem_id, offered.row):
+                return f"{offered} changed to {offered_now} before the head took it"
+            new = offered
+        else:
+            eligible = [entry for entry in self.queue if entry[0] in available]
+            round_ready = self.pending & available
+            if self.pending and not round_ready and not eligible:
+                self.stats["credit_stalls"] += 1
+            if eligible:
+                if offered_now not in eligible:
+                    return f"offered {offered_now} while repairs {eligible} held their credits"
+                self.queue.remove(offered_now)
+                popped = True
+                new = Command(*offered_now, True)
+            elif round_ready:
+                if offered_now is None:
+                    return f"no command while memories {sorted(round_ready)} were owed a round read"
+                mem_id, row = offered_now
+                if mem_id not in round_ready:
+                    return f"round read {offered_now} for a memory not owed one with its credit"
+                want = self.round_row(self.round, mem_id)
+                if row != want:
+                    return f"round {self.round} read of memory {mem_id:#x} row {row}, not {want}"
+                self.pending.discard(mem_id)
+                new = Command(mem_id, row, False)
+            elif offered_now is not None:
+                mem_id, row = offered_now
+                if mem_id not in available:
+                    return f"command {offered_now} for a memory without its scrub credit"
+                if self.pending:
+                    return f"command {offered_now} outside the round and the repair queue"
+                if self.last_round_handshake is not None and self.last_round_handshake >= cycle:
+                    return f"round started with {offered_now} before the last one ended"
+                done = self.last_round_handshake if self.last_round_handshake is not None else 0
+                if self.enable_before is None or self.enable_before < done:
+                    return f"round started with {offered_now} while the scrubber was disabled"
+                self.round += 1
+                want = self.round_row(self.round, mem_id)
+                if row != want:
+                    return f"round {self.round} read of memory {mem_id:#x} row {row}, not {want}"
+                self.pending = set(self.map.ids) - {mem_id}
+                self.first_offer[self.round] = cycle + 1
+                new = Command(mem_id, row, False)
+            else:
+                new = None
+        self.offered = new
+
+        request = self.requests.pop(cycle, None)
+        if request is not None:
+            duplicate = request in queue_before or (
+                offered is not None and offered.repair and (offered.mem_id, offered.row) == request
+            )
+            if duplicate:
+                self.stats["repairs_duplicate"] += 1
+            elif len(queue_before) >= REPAIR_QUEUE and not popped:
+                self.stats["repairs_full"] += 1
+            else:
+                self.queue.append(request)
+                self.stats["repairs_queued"] += 1
+
+        for mem_id in freed:
+            if self.credit[mem_id]:
+                return f"memory {mem_id:#x} freed with no scrub command outstanding"
+            self.credit[mem_id] = True
+        return None
+
+    def idle(self):
+        return (
+            self.offered is None
+            and not self.queue
+            and not self.pending
+            and not self.requests
+            and all(self.credit.values())
+        )

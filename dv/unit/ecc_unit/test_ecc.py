@@ -8,16 +8,31 @@ from cocotb.triggers import FallingEdge
 import ecc_model as em
 
 ROW_BITS = 16
-DATA_BITS = 512
-WORD_LANE = em.ACTION_WORDS
+# head register, then two registers on the way to the slot, which takes the command at the end
+# of that cycle; slot events reach the unit two cycles later
+SLOT_ENTRY_DELAY = 4
+STATUS_DELAY = 2
+CORRECTED, UNCORRECTABLE, FREED, LANDED = 1, 2, 4, 8
+# a round that waits for its predecessor starts in the cycle the last read of that one is
+# handed over, and offers its first read two cycles later
+ROUND_TURNAROUND = 2
 
 
-def lane(value, index, width):
-    return (value >> (index * width)) & ((1 << width) - 1)
+class Slot:
+    """Scrub entry of one memory as the memory's slot serves it."""
+
+    __slots__ = ("row", "phase", "earliest", "read_cycle", "write_after")
+
+    def __init__(self, row, earliest):
+        self.row = row
+        self.phase = "read"
+        self.earliest = earliest
+        self.read_cycle = None
+        self.write_after = None
 
 
 class EccBench:
-    """Memories, key reads and image writes around the ECC unit, one cycle per step."""
+    """The head, the memory slots and the key reads around the ECC unit, one cycle per step."""
 
     def __init__(self, dut, salt):
         self.dut = dut
@@ -33,33 +48,41 @@ class EccBench:
         self.key_rate = 0.0
         self.error_bias = 0.5
         self.image_rate = 0.0
+        self.send_rate = 0.7
+        self.ready_rate = 1.0
+        self.slot_rate = 1.0
+        self.writeback_delay = 0
         self.race = False
         self.scrub_enable = 0
         self.scrub_interval = 1
         self.clear_state()
         for name in (
-            "rst_n mem_ready img_busy img_row ret_valid ret_corrected ret_uncorrectable ret_data "
-            "key_valid key_uncorrectable key_row scrub_enable scrub_interval inject inject_arm "
-            "inject_mem_id inject_two inject_pos0 inject_pos1 ue_pop"
+            "rst_n key_valid key_uncorrectable key_row status_landed status_corrected "
+            "status_uncorrectable status_freed scrub_ready inj_taken scrub_enable scrub_interval "
+            "inject inject_arm inject_mem_id inject_two inject_pos0 inject_pos1 ue_pop"
         ).split():
             getattr(dut, name).value = 0
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
 
     def clear_state(self):
         self.log = em.LogModel()
-        self.returns = defaultdict(dict)
+        self.scrub = em.ScrubModel(self.map)
+        self.counts = defaultdict(int)
         self.key_reports = defaultdict(dict)
-        self.images = {mem_id: deque() for mem_id in self.map.ids}
-        self.image_active = {}
-        self.waiting = 0
+        self.directed = defaultdict(list)
+        self.statuses = defaultdict(lambda: defaultdict(int))
+        self.slots = {}
+        self.images = deque()
+        self.landing = defaultdict(list)
+        self.written = defaultdict(dict)
         self.armed = None
         self.inject_command = None
+        self.inject_on_take = None
         self.last_injection = None
         self.popping = False
         self.driven = {}
-        self.scrub_reads = defaultdict(list)
-        self.read_grants = defaultdict(dict)
-        self.counts = defaultdict(int)
+        self.prev_ready = False
+        self.prev_freed = ()
         self.last_report_cycle = 0
 
     def fail(self, message):
@@ -69,9 +92,11 @@ class EccBench:
     async def reset(self, cycles=3, inject=None):
         dut = self.dut
         dut.rst_n.value = 0
-        for name in ("ret_valid", "key_valid", "img_busy", "inject", "ue_pop"):
+        for name in (
+            "key_valid status_corrected status_uncorrectable status_freed status_landed "
+            "scrub_ready inj_taken inject ue_pop"
+        ).split():
             getattr(dut, name).value = 0
-        dut.mem_ready.value = (1 << em.LANES) - 1
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             self.cycle += 1
@@ -79,9 +104,10 @@ class EccBench:
         dut.rst_n.value = 1
         dut.scrub_enable.value = self.scrub_enable
         dut.scrub_interval.value = self.scrub_interval
+        self.scrub.note_enable(self.cycle, self.scrub_enable)
         if inject is not None:
             self.inject(*inject)
-            self.drive_inject()
+            self.drive_inject(False)
 
     # commands
     def inject(self, mem_id, two, pos0, pos1, arm=True):
@@ -102,7 +128,11 @@ class EccBench:
         memory = self.memories[mem_id]
         if row is None:
             row = self.rng.randrange(memory.depth)
-        self.images[mem_id].append((row, self.rng.getrandbits(memory.data_bits)))
+        self.images.append((mem_id, row, self.rng.getrandbits(memory.data_bits)))
+
+    def key_report(self, mem_id, row, uncorrectable=False, delay=1):
+        """A key read report that reaches the unit `delay` cycles from now."""
+        self.directed[self.cycle + delay].append((mem_id, row, uncorrectable))
 
     # one cycle
     async def step(self):
@@ -112,20 +142,59 @@ class EccBench:
         self.cycle += 1
         cycle = self.cycle
 
-        valid = int(dut.scrub_valid.value)
-        write = int(dut.scrub_write.value) if valid else 0
-        rows = int(dut.scrub_row.value) if valid else 0
+        offered = None
+        if int(dut.scrub_valid.value):
+            offered = (int(dut.scrub_mem_id.value), int(dut.scrub_row.value))
+            if offered[0] not in self.memories:
+                self.fail(f"scrub command for memory {offered[0]:#x}, which the build lacks")
         self.check_injection()
         self.count_pulses()
+        error = self.scrub.resolve(cycle - 1, offered, self.prev_ready, self.prev_freed)
+        if error:
+            self.fail(error)
 
-        # key reads and image rows hold the memories this cycle
-        ready = 0
-        image_mask = 0
-        image_rows = 0
-        for mem_id in self.map.ids:
-            memory = self.memories[mem_id]
-            if rng.random() < self.key_rate:
-                errors = memory.error_rows()
+        # the head: an image row goes ahead of the scrub command
+        if self.image_rate and rng.random() < self.image_rate:
+            self.queue_image(rng.choice(self.map.ids))
+        sent = None
+        if self.images and rng.random() < self.send_rate:
+            sent = self.images.popleft()
+        ready = sent is None and rng.random() < self.ready_rate
+        taken = False
+        if sent is not None:
+            mem_id, row, data = sent
+            injection = None
+            if self.armed is not None and self.armed[0] == mem_id:
+                injection = self.armed[1:]
+                taken = True
+                self.last_injection = (mem_id, row)
+                if self.inject_on_take is not None:
+                    self.inject(*self.inject_on_take)
+                    self.inject_on_take = None
+                    self.counts["injections_replaced"] += 1
+            self.landing[cycle + SLOT_ENTRY_DELAY].append((mem_id, row, data, injection))
+        if offered is not None and ready:
+            mem_id, row = offered
+            if mem_id in self.slots:
+                self.fail(f"scrub command to memory {mem_id:#x} while its entry is full")
+            self.slots[mem_id] = Slot(row, cycle + SLOT_ENTRY_DELAY)
+            self.counts["scrub_commands"] += 1
+
+        # image rows land first, key reads hold their memories
+        busy = set()
+        for mem_id, row, data, injection in self.landing.pop(cycle, ()):
+            self.memories[mem_id].write(row, data, injection)
+            self.written[mem_id][row] = cycle
+            self.statuses[cycle + STATUS_DELAY][mem_id] |= LANDED
+            busy.add(mem_id)
+            self.counts["image_writes"] += 1
+        if self.key_rate:
+            for mem_id in self.map.ids:
+                if rng.random() >= self.key_rate:
+                    continue
+                busy.add(mem_id)
+                memory = self.memories[mem_id]
+                errors = memory.error_rows() if memory.errors else ()
                 if errors and rng.random() < self.error_bias:
                     row = rng.choice(errors)
                 else:
@@ -135,124 +204,113 @@ class EccBench:
                     self.key_reports[cycle + 2][mem_id] = (state == em.DOUBLE, row)
                 if state == em.SINGLE and memory.has_error(row, em.DOUBLE):
                     self.counts["mixed_rows_corrected"] += 1
-            else:
-                ready |= 1 << mem_id
-            if mem_id not in self.image_active:
-                if not self.images[mem_id] and rng.random() < self.image_rate:
-                    self.queue_image(mem_id)
-                # an image row takes a port only while no scrub request waits on it
-                if self.images[mem_id] and not (self.waiting >> mem_id) & 1:
-                    self.image_active[mem_id] = self.images[mem_id].popleft()
-            if mem_id in self.image_active:
-                image_mask |= 1 << mem_id
-                image_rows |= self.image_active[mem_id][0] << (mem_id * ROW_BITS)
+        for mem_id in list(self.slots):
+            if mem_id not in busy:
+                self.serve(mem_id, cycle)
 
-        # grants
-        waiting = 0
-        write_data = None
-        taken = False
-        for mem_id in self.map.ids:
-            memory = self.memories[mem_id]
-            bit = 1 << mem_id
-            injection = None
-            if self.armed is not None and self.armed[0] == mem_id:
-                injection = self.armed[1:]
-            if image_mask & bit:
-                if ready & bit:
-                    row, data = self.image_active.pop(mem_id)
-                    self.note_image(mem_id, row)
-                    memory.write(row, data, injection)
-                    if injection is not None:
-                        taken = True
-                        self.last_injection = (mem_id, row)
-                    self.counts["image_writes"] += 1
-                if valid & bit:
-                    waiting |= bit
-                continue
-            if not valid & bit:
-                continue
-            row = lane(rows, mem_id, ROW_BITS)
-            if row >= memory.depth:
-                self.fail(f"scrub request past the depth of memory {mem_id:#x}: row {row}")
-            if not ready & bit:
-                waiting |= bit
-                continue
-            if (write >> mem_id) & 1:
-                if write_data is None:
-                    write_data = int(dut.scrub_data.value)
-                self.check_rewrite(mem_id, row, lane(write_data, mem_id, DATA_BITS))
-                memory.write(row, memory.data.get(row, 0), injection)
-                if injection is not None:
-                    taken = True
-                    self.last_injection = (mem_id, row)
-                self.counts["rewrites"] += 1
-            else:
-                data, corrected, uncorrectable = memory.read(row)
-                self.returns[cycle + 2][mem_id] = (row, data, corrected, uncorrectable)
-                self.scrub_reads[mem_id].append((cycle, row))
-                self.read_grants[mem_id][row] = cycle
-                if (
-                    self.race
-                    and memory.has_error(row)
-                    and not self.images[mem_id]
-                    and rng.random() < 0.5
-                ):
-                    self.queue_image(mem_id, row)
-        self.waiting = waiting
-        if taken:
-            self.armed = None
-        self.drive_inject()
-        self.drive_pop()
-
-        self.drive("mem_ready", ready)
-        self.drive("img_busy", image_mask)
-        self.drive("img_row", image_rows)
-        self.drive("scrub_enable", self.scrub_enable)
-        self.drive("scrub_interval", self.scrub_interval)
-
-        # read returns and key reports due now
+        # status return and key reports due now
         reports = []
-        returned = self.returns.pop(cycle, {})
-        ret_valid = corrected_bits = uncorrectable_bits = 0
-        data_bits = 0
-        for mem_id, (row, data, corrected, uncorrectable) in returned.items():
-            ret_valid |= 1 << mem_id
-            corrected_bits |= corrected << (mem_id * WORD_LANE)
-            uncorrectable_bits |= uncorrectable << (mem_id * WORD_LANE)
-            data_bits |= data << (mem_id * DATA_BITS)
-            if corrected or uncorrectable:
-                reports.append(em.Report(mem_id, bool(uncorrectable), row, True))
-        self.drive("ret_valid", ret_valid)
-        if ret_valid:
-            self.drive("ret_corrected", corrected_bits)
-            self.drive("ret_uncorrectable", uncorrectable_bits)
-        # data matters only where a corrected word may be written back
-        if corrected_bits:
-            self.drive("ret_data", data_bits)
+        freed = []
+        bits = {"status_corrected": 0, "status_uncorrectable": 0, "status_freed": 0}
+        landed = 0
+        for mem_id, status in self.statuses.pop(cycle, {}).items():
+            if status & LANDED:
+                landed |= 1 << mem_id
+            if status & CORRECTED:
+                bits["status_corrected"] |= 1 << mem_id
+            if status & UNCORRECTABLE:
+                bits["status_uncorrectable"] |= 1 << mem_id
+            if status & FREED:
+                bits["status_freed"] |= 1 << mem_id
+                freed.append(mem_id)
+            if status & (CORRECTED | UNCORRECTABLE):
+                row = self.scrub.sent_row[mem_id]
+                reports.append(em.Report(mem_id, bool(status & UNCORRECTABLE), row, True))
+        for name, value in bits.items():
+            self.drive(name, value)
+        self.drive("status_landed", landed)
 
         key_valid = key_uncorrectable = key_rows = 0
-        for mem_id, (uncorrectable, row) in self.key_reports.pop(cycle, {}).items():
+        due = self.key_reports.pop(cycle, {})
+        for mem_id, row, uncorrectable in self.directed.pop(cycle, ()):
+            due[mem_id] = (uncorrectable, row)
+        for mem_id, (uncorrectable, row) in due.items():
             key_valid |= 1 << mem_id
             key_uncorrectable |= int(uncorrectable) << mem_id
             key_rows |= row << (mem_id * ROW_BITS)
             reports.append(em.Report(mem_id, uncorrectable, row, False))
         self.drive("key_valid", key_valid)
         self.drive("key_uncorrectable", key_uncorrectable)
-        self.drive("key_row", key_rows)
+        if key_valid:
+            self.drive("key_row", key_rows)
 
         if reports:
             self.last_report_cycle = cycle
-        self.log.cycle(reports)
+        winner = self.log.cycle(reports)
+        if winner is not None and not winner.uncorrectable and not winner.scrub:
+            self.scrub.request(cycle, winner.mem_id, winner.row)
+
+        self.drive("scrub_ready", int(ready))
+        self.drive("inj_taken", int(taken))
+        self.drive_inject(taken)
+        self.drive_pop()
+        self.drive("scrub_enable", self.scrub_enable)
+        self.drive("scrub_interval", self.scrub_interval)
+        self.scrub.note_enable(cycle, self.scrub_enable)
+        self.prev_ready = ready
+        self.prev_freed = tuple(freed)
+
+    def serve(self, mem_id, cycle):
+        """Give a free cycle of a memory to its scrub entry."""
+        slot = self.slots[mem_id]
+        memory = self.memories[mem_id]
+        if slot.phase == "read":
+            if cycle < slot.earliest or self.rng.random() >= self.slot_rate:
+                return
+            _, corrected, uncorrectable = memory.read(slot.row)
+            outcome = cycle + 1 + STATUS_DELAY
+            slot.read_cycle = cycle
+            if uncorrectable:
+                self.statuses[outcome][mem_id] |= UNCORRECTABLE | FREED
+                del self.slots[mem_id]
+            elif corrected:
+                self.statuses[outcome][mem_id] |= CORRECTED
+                slot.phase = "write"
+                slot.write_after = cycle + 1 + self.rng.randrange(self.writeback_delay + 1)
+            else:
+                self.statuses[outcome][mem_id] |= FREED
+                del self.slots[mem_id]
+            if corrected and self.race and self.rng.random() < 0.5:
+                self.queue_image(mem_id, slot.row)
+            return
+        # an image row written to the row after the read cancels the write-back
+        written = self.written[mem_id].get(slot.row)
+        if written is not None and written > slot.read_cycle:
+            self.statuses[cycle + STATUS_DELAY][mem_id] |= FREED
+            del self.slots[mem_id]
+            self.counts["writebacks_dropped"] += 1
+            if cycle == slot.read_cycle + 1:
+                self.counts["dropped_with_outcome"] += 1
+            return
+        if cycle <= slot.write_after or self.rng.random() >= self.slot_rate:
+            return
+        memory.repair(slot.row)
+        self.statuses[cycle + STATUS_DELAY][mem_id] |= FREED
+        del self.slots[mem_id]
+        self.counts["writebacks"] += 1
 
     def drive(self, name, value):
         if self.driven.get(name) != value:
             getattr(self.dut, name).value = value
             self.driven[name] = value
 
-    def drive_inject(self):
+    def drive_inject(self, taken):
+        """Drive this cycle's INJECT command; a command wins over a row that takes the old one."""
         dut = self.dut
         if self.inject_command is None:
             dut.inject.value = 0
+            if taken:
+                self.armed = None
             return
         arm, mem_id, two, pos0, pos1 = self.inject_command
         self.inject_command = None
@@ -286,39 +344,23 @@ class EccBench:
             dut.ue_pop.value = 1
             self.counts["popped"] += 1
 
-    def note_image(self, mem_id, row):
-        read = self.read_grants[mem_id].get(row)
-        if read is not None and self.cycle - read <= 6 and self.memories[mem_id].has_error(row):
-            self.counts["races"] += 1
-
-    def check_rewrite(self, mem_id, row, data):
-        memory = self.memories[mem_id]
-        if memory.has_error(row, em.DOUBLE):
-            self.fail(f"rewrite of memory {mem_id:#x} row {row} over an uncorrectable word")
-        expected = memory.data.get(row, 0)
-        got = data & ((1 << memory.data_bits) - 1)
-        if got != expected:
-            self.fail(
-                f"rewrite of memory {mem_id:#x} row {row} carries {got:#x}, the row holds {expected:#x}"
-            )
-        if data >> memory.data_bits:
-            self.fail(f"rewrite of memory {mem_id:#x} sets bits above its data")
-
     def check_injection(self):
         dut = self.dut
-        armed = int(dut.inject_armed.value)
-        lanes = int(dut.inj_valid.value) if armed or self.armed is not None else 0
+        armed = int(dut.inj_armed.value)
+        if armed != int(dut.inject_armed.value):
+            self.fail("armed state differs between the head and the control port")
         if armed != int(self.armed is not None):
             self.fail(f"injection armed {armed}, expected {int(self.armed is not None)}")
-        expected = 0
-        if self.armed is not None and self.armed[0] < em.LANES:
-            expected = 1 << self.armed[0]
-            two, pos0, pos1 = self.armed[1:]
-            got = (int(dut.inj_two.value), int(dut.inj_pos0.value), int(dut.inj_pos1.value))
-            if got != (int(two), pos0, pos1):
-                self.fail(f"injection fields {got}, expected {(int(two), pos0, pos1)}")
-        if lanes != expected:
-            self.fail(f"injection offered to lanes {lanes:#x}, expected {expected:#x}")
+        if self.armed is not None:
+            got = (
+                int(dut.inj_mem_id.value),
+                int(dut.inj_two.value),
+                int(dut.inj_pos0.value),
+                int(dut.inj_pos1.value),
+            )
+            mem_id, two, pos0, pos1 = self.armed
+            if got != (mem_id, int(two), pos0, pos1):
+                self.fail(f"injection {got}, expected {(mem_id, int(two), pos0, pos1)}")
 
     def count_pulses(self):
         dut = self.dut
@@ -334,13 +376,29 @@ class EccBench:
         for _ in range(cycles):
             await self.step()
 
+    async def run_rounds(self, last, stall=2000):
+        """Step until round `last` has begun, failing if no round begins for `stall` cycles."""
+        seen, since = self.scrub.round, 0
+        while self.scrub.round < last:
+            await self.step()
+            since += 1
+            if self.scrub.round != seen:
+                seen, since = self.scrub.round, 0
+            elif since > stall:
+                self.fail(f"no new round for {stall} cycles after round {seen}")
+
     async def quiesce(self, cycles=40, gap=10):
-        """Stop key reads, image rows and the scrubber, then wait for a spell without reports."""
-        saved = (self.scrub_enable, self.key_rate, self.image_rate)
+        """Stop key reads, image rows and the scrubber, then wait until all is settled."""
+        saved = (self.scrub_enable, self.key_rate, self.image_rate, self.ready_rate)
         self.scrub_enable = 0
         self.key_rate = self.image_rate = 0.0
-        while any(self.images.values()) or self.image_active:
+        self.ready_rate = max(self.ready_rate, 0.5)
+        for _ in range(20000):
+            if not self.images and not self.landing and not self.slots and self.scrub.idle():
+                break
             await self.step()
+        else:
+            self.fail(f"scrubber never settled: queue {self.scrub.queue}, slots {list(self.slots)}")
         await self.run(cycles)
         for _ in range(1000):
             if self.cycle - self.last_report_cycle >= gap:
@@ -348,7 +406,9 @@ class EccBench:
             await self.step()
         else:
             self.fail("reports never stopped")
-        self.scrub_enable, self.key_rate, self.image_rate = saved
+        if not self.scrub.idle() or int(self.dut.scrub_valid.value):
+            self.fail("scrub command offered after the scrubber settled")
+        self.scrub_enable, self.key_rate, self.image_rate, self.ready_rate = saved
 
     # checks at a quiet point
     def check_counters(self):
@@ -363,6 +423,7 @@ class EccBench:
             ("lost reports", counts["dut_lost"], log.lost),
             ("log entries", int(dut.ue_count.value), len(log.log)),
             ("entries lost to a full log", int(dut.ue_lost.value), log.ue_lost),
+            ("scrub passes", int(dut.scrub_passes.value), self.scrub.passes()),
         ]
         for name, got, expected in pairs:
             if got != expected:
@@ -394,126 +455,175 @@ async def start(dut, salt):
     return bench
 
 
-def expected_row(bench, mem_id, round_index):
-    return (round_index % bench.map.deepest) % bench.map.depth(mem_id)
-
-
-def check_walk(bench, first_round=0):
-    """Every scrub read is the next row of the shared counter, in every memory."""
-    counts = []
-    for mem_id in bench.map.ids:
-        reads = bench.scrub_reads[mem_id]
-        for index, (cycle, row) in enumerate(reads):
-            want = expected_row(bench, mem_id, first_round + index)
-            if row != want:
-                bench.fail(f"memory {mem_id:#x} read {index} at cycle {cycle} took row {row}, not {want}")
-        counts.append(len(reads))
-    if max(counts) - min(counts) > 1:
-        bench.fail(f"memories fell apart: {min(counts)} to {max(counts)} reads")
-    return min(counts)
+def check_round_timing(bench, interval):
+    """With the head always ready and idle memories, rounds follow the interval or each other."""
+    scrub = bench.scrub
+    rounds = sorted(scrub.first_offer)
+    count = len(bench.map.ids)
+    checked = 0
+    for index in rounds:
+        first = scrub.first_offer[index]
+        last = scrub.last_handshake.get(index)
+        if last is None:
+            continue
+        if last - first != count - 1:
+            bench.fail(f"round {index} took {last - first + 1} cycles for {count} memories")
+        if index - 1 in scrub.first_offer and index - 1 in scrub.last_handshake:
+            want = max(
+                scrub.first_offer[index - 1] + max(interval, 1),
+                scrub.last_handshake[index - 1] + ROUND_TURNAROUND,
+            )
+            if first != want:
+                bench.fail(f"interval {interval}: round {index} began at {first}, not {want}")
+            checked += 1
+    return checked
 
 
 @cocotb.test()
 async def scrub_walk_idle(dut):
-    """With the memories free, each interval reads one row of every memory."""
+    """With idle memories and a ready head, rounds read one row of every memory per interval."""
     bench = await start(dut, 1)
-    for interval in (1, 2, 5):
+    count = len(bench.map.ids)
+    for interval in (1, count // 2, count + 5, 3 * count, 0):
         await bench.reset()
         bench.scrub_interval = interval
         bench.scrub_enable = 1
-        await bench.run(interval * 40 + 10)
+        await bench.run(max(interval, count + 2) * 12 + 10)
         bench.scrub_enable = 0
-        await bench.run(interval + 6)
-        rounds = check_walk(bench)
-        for mem_id in bench.map.ids:
-            cycles = [cycle for cycle, _ in bench.scrub_reads[mem_id]]
-            gaps = {b - a for a, b in zip(cycles, cycles[1:])}
-            if gaps != {interval}:
-                bench.fail(f"interval {interval}: reads of memory {mem_id:#x} {sorted(gaps)} apart")
-        assert rounds >= 40
-    # the row of an interval of zero reads as one
-    await bench.reset()
-    bench.scrub_interval = 0
-    bench.scrub_enable = 1
-    await bench.run(30)
-    bench.scrub_enable = 0
-    await bench.run(6)
-    cycles = [cycle for cycle, _ in bench.scrub_reads[bench.map.ids[0]]]
-    assert {b - a for a, b in zip(cycles, cycles[1:])} == {1}
+        await bench.quiesce()
+        checked = check_round_timing(bench, interval)
+        assert checked >= 10, f"interval {interval}: only {checked} rounds timed"
+        assert bench.scrub.stats["credit_stalls"] == 0
+        bench.check_counters()
 
 
 @cocotb.test()
 async def scrub_passes_under_load(dut):
-    """Busy memories and image rows slow the walk but skip no row, and passes count."""
+    """A busy head and busy memories slow the rounds but skip no row, and passes count."""
     bench = await start(dut, 2)
     deepest = bench.map.deepest
-    interval = 3
-    bench.key_rate = 0.7
+    bench.key_rate = 0.6
     bench.image_rate = 0.02
-    bench.scrub_interval = interval
+    bench.ready_rate = 0.7
+    bench.scrub_interval = 3
     bench.scrub_enable = 1
-    cycles = 0
-    while min(len(bench.scrub_reads[mem_id]) for mem_id in bench.map.ids) < deepest + 40:
-        await bench.step()
-        cycles += 1
-        assert cycles < 40 * deepest, "the walk stalled"
+    await bench.run_rounds(deepest + 3)
     bench.scrub_enable = 0
     await bench.quiesce()
-    rounds = check_walk(bench)
-    passes = int(dut.scrub_passes.value)
-    if passes != rounds // deepest:
-        bench.fail(f"{passes} passes after {rounds} rounds of {deepest} rows")
-    # a round starts no sooner than one interval after the one before
-    for mem_id in bench.map.ids:
-        reads = [cycle for cycle, _ in bench.scrub_reads[mem_id]]
-        for span in range(2, 9):
-            for first in range(len(reads) - span):
-                if reads[first + span] - reads[first] < (span - 1) * interval + 1:
-                    bench.fail(f"memory {mem_id:#x}: {span + 1} reads within "
-                               f"{reads[first + span] - reads[first] + 1} cycles")
+    assert int(dut.scrub_passes.value) >= 1
     assert bench.counts["image_writes"] > 20
     bench.check_counters()
 
 
 @cocotb.test()
+async def credits_hold_commands(dut):
+    """Slow memories keep their credits out, and commands wait for them."""
+    bench = await start(dut, 8)
+    bench.slot_rate = 0.08
+    bench.ready_rate = 0.9
+    bench.scrub_interval = 1
+    bench.scrub_enable = 1
+    bench.plant(20, em.SINGLE)
+    bench.key_rate = 0.2
+    bench.error_bias = 0.8
+    bench.writeback_delay = 6
+    await bench.run(4000)
+    await bench.quiesce()
+    bench.check_counters()
+    stats = bench.scrub.stats
+    assert stats["credit_stalls"] > 50, stats
+    assert stats["round_reads"] > 10 * len(bench.map.ids), stats
+
+
+@cocotb.test()
 async def corrected_errors_repaired(dut):
-    """Single-bit errors found by key reads and the scrubber are counted and rewritten."""
+    """Single-bit errors found by key reads are repaired, those found by rounds written back."""
     bench = await start(dut, 3)
     bench.plant(60, em.SINGLE)
     bench.key_rate = 0.4
     bench.error_bias = 0.7
-    bench.image_rate = 0.01
+    bench.ready_rate = 0.8
     bench.scrub_interval = 3
     bench.scrub_enable = 1
-    await bench.run(3000)
+    for _ in range(30):
+        bench.queue_image(bench.rng.choice(bench.map.ids))
+        await bench.run(100)
     await bench.quiesce()
     bench.check_counters()
-    assert bench.counts["rewrites"] > 10 and bench.log.corrected > 10
-    # a quiet walk finds and repairs whatever the key reads missed
+    stats = bench.scrub.stats
+    assert stats["repairs_sent"] > 10 and bench.log.corrected > 10, stats
+    assert bench.counts["writebacks"] > 10
+    # a quiet pass finds and writes back whatever the key reads missed
     bench.key_rate = 0.0
-    bench.image_rate = 0.0
+    bench.ready_rate = 1.0
     bench.scrub_interval = 1
-    for _ in range(3):
-        await bench.run(2 * bench.map.deepest + 50)
-        await bench.quiesce()
+    bench.scrub_enable = 1
+    await bench.run_rounds(bench.scrub.rounds_done() + bench.map.deepest)
+    await bench.quiesce()
     left = {
         mem_id: memory.error_rows(em.SINGLE)
         for mem_id, memory in bench.memories.items()
         if memory.error_rows(em.SINGLE)
     }
     if left:
-        bench.fail(f"single-bit errors left after three passes: {left}")
+        bench.fail(f"single-bit errors left after a pass: {left}")
     bench.check_counters()
     assert bench.log.uncorrectable_pulses == 0
 
 
 @cocotb.test()
+async def repair_queue_rules(dut):
+    """Repairs come only from taken corrected key reads, four wait, duplicates and extras drop."""
+    bench = await start(dut, 9)
+    rng = bench.rng
+    targets = rng.sample(bench.map.ids, 3)
+    for round_index in range(6):
+        # hold the head so that the queue fills behind the command register
+        bench.ready_rate = 0.0
+        rows = []
+        for index in range(7):
+            mem_id = targets[index % 3]
+            row = rng.randrange(bench.map.depth(mem_id))
+            bench.memories[mem_id].plant(row, 0, em.SINGLE)
+            rows.append((mem_id, row))
+            bench.key_report(mem_id, row)
+            await bench.step()
+        for mem_id, row in (rows[1], rows[0], rows[2]):
+            bench.key_report(mem_id, row)
+            await bench.step()
+        # two reports in one cycle: only the lower memory ID is taken and repaired
+        low, high = sorted(rng.sample(bench.map.ids, 2))
+        bench.key_report(high, 1)
+        bench.key_report(low, 2)
+        await bench.run(6)
+        bench.ready_rate = 1.0 if round_index % 2 else 0.5
+        await bench.quiesce()
+        bench.check_counters()
+    stats = bench.scrub.stats
+    assert stats["repairs_full"] >= 6 and stats["repairs_duplicate"] >= 12, stats
+    assert stats["repairs_sent"] == stats["repairs_queued"], stats
+    assert bench.log.lost >= 6
+    # repairs among round reads and busy memories
+    bench.plant(40, em.SINGLE)
+    bench.key_rate = 0.5
+    bench.error_bias = 0.9
+    bench.ready_rate = 0.6
+    bench.slot_rate = 0.5
+    bench.scrub_interval = 1
+    bench.scrub_enable = 1
+    await bench.run(3000)
+    await bench.quiesce()
+    bench.check_counters()
+    assert bench.scrub.stats["repairs_sent"] > 40, bench.scrub.stats
+
+
+@cocotb.test()
 async def uncorrectable_errors_logged(dut):
-    """Double-bit errors fill the log in arbitration order, then overflow, never rewritten."""
+    """Double-bit errors fill the log in arbitration order, then overflow, never written back."""
     bench = await start(dut, 4)
     bench.plant(30, em.DOUBLE)
     bench.plant(30, em.SINGLE)
-    # action rows whose corrected word must not carry the broken one back
+    # action rows whose corrected word must not hide the broken one
     action = bench.memories[em.ACTION_ID]
     for _ in range(12):
         row = bench.rng.randrange(action.depth)
@@ -522,7 +632,8 @@ async def uncorrectable_errors_logged(dut):
         action.plant(row, words[1], em.DOUBLE)
     bench.key_rate = 0.5
     bench.error_bias = 0.8
-    bench.scrub_interval = 2
+    bench.ready_rate = 0.8
+    bench.scrub_interval = 1
     bench.scrub_enable = 1
     for _ in range(4):
         await bench.run(800)
@@ -542,11 +653,13 @@ async def uncorrectable_errors_logged(dut):
 
 
 @cocotb.test()
-async def rewrite_dropped_after_image_row(dut):
-    """An image row that lands after the read wins over the corrected rewrite."""
+async def writeback_dropped_after_image_row(dut):
+    """An image row that lands after the scrub read cancels the write-back and frees the credit."""
     bench = await start(dut, 5)
     targets = bench.map.ids[:3] + [em.ACTION_ID]
     bench.race = True
+    bench.writeback_delay = 12
+    bench.send_rate = 1.0
     bench.scrub_interval = 1
     bench.scrub_enable = 1
     bench.key_rate = 0.3
@@ -556,8 +669,9 @@ async def rewrite_dropped_after_image_row(dut):
         await bench.run(400)
     await bench.quiesce()
     bench.check_counters()
-    assert bench.counts["races"] > 20, f"only {bench.counts['races']} races"
-    assert bench.counts["rewrites"] > 5
+    dropped = bench.counts["writebacks_dropped"]
+    assert dropped > 20, f"only {dropped} write-backs dropped"
+    assert bench.counts["writebacks"] > 5
 
 
 def absent_ids(bench):
@@ -571,12 +685,13 @@ def absent_ids(bench):
 
 @cocotb.test()
 async def injection_control(dut):
-    """Injection waits at its memory for the next write, image row or rewrite."""
+    """Injection stays armed until an image row to its memory takes it, and a new command wins."""
     bench = await start(dut, 6)
     rng = bench.rng
     bench.scrub_interval = 1
     bench.scrub_enable = 1
     bench.key_rate = 0.3
+    bench.ready_rate = 0.8
     outcomes = {em.NONE: 0, em.SINGLE: 0, em.DOUBLE: 0}
     for _ in range(80):
         mem_id = rng.choice(bench.map.ids)
@@ -594,28 +709,44 @@ async def injection_control(dut):
         else:
             word = pos0 // memory.stored_bits if pos0 < stored else 0
             pos1 = word * memory.stored_bits + rng.randrange(memory.stored_bits)
-        # an ID with no memory stays armed until disarmed or replaced
+        # an ID with no memory stays armed while rows go to other memories
         if rng.random() < 0.2:
             bench.inject(rng.choice(absent_ids(bench)), 1, 0, 1)
-            await bench.run(5)
+            for _ in range(3):
+                bench.queue_image(rng.choice(bench.map.ids))
+            await bench.run(20)
             assert bench.armed is not None
             bench.inject(0, 0, 0, 0, arm=False)
             await bench.run(2)
             assert bench.armed is None
+        # rows to other memories leave it armed
+        others = [other for other in bench.map.ids if other != mem_id]
         bench.inject(mem_id, two, pos0, pos1)
         await bench.step()
+        bench.queue_image(rng.choice(others))
+        await bench.run(8)
+        assert bench.armed is not None, "taken by a row to another memory"
+        if rng.random() < 0.25:
+            replace = rng.choice(bench.map.ids)
+            bench.inject_on_take = (replace, 0, rng.randrange(16), 0, rng.random() < 0.7)
         bench.queue_image(mem_id)
         for _ in range(300):
             await bench.step()
-            if bench.armed is None:
+            if bench.last_injection is not None and bench.last_injection[0] == mem_id:
                 break
-        assert bench.armed is None, "injection never taken"
-        taken_id, taken_row = bench.last_injection
-        target = bench.memories[taken_id]
-        outcomes[max(target.row_errors(taken_row))] += 1
+        else:
+            bench.fail("injection never taken")
+        _, taken_row = bench.last_injection
+        bench.last_injection = None
+        await bench.run(SLOT_ENTRY_DELAY + 1)
+        if bench.armed is not None:
+            bench.inject(0, 0, 0, 0, arm=False)
+            await bench.run(2)
+        outcomes[max(bench.memories[mem_id].row_errors(taken_row))] += 1
     await bench.quiesce()
     bench.check_counters()
     assert all(outcomes.values()), f"injections by outcome: {outcomes}"
+    assert bench.counts["injections_replaced"] > 5
 
 
 @cocotb.test()
@@ -627,21 +758,24 @@ async def reset_in_traffic(dut):
         bench.plant(20, em.SINGLE)
         bench.plant(10, em.DOUBLE)
         bench.key_rate = 0.5
-        bench.image_rate = 0.02
+        bench.ready_rate = 0.7
         bench.scrub_interval = rng.randrange(1, 4)
         bench.scrub_enable = 1
         bench.inject(rng.choice(bench.map.ids), 1, 0, 1)
+        for _ in range(4):
+            bench.queue_image(rng.choice(bench.map.ids))
         await bench.run(rng.randrange(100, 400))
-        dut = bench.dut
         # every output at its reset value, with an injection and the scrubber
         # started in the first cycle after it
         await bench.reset(rng.randrange(1, 4), inject=(bench.map.ids[-1], 0, 3, 3))
-        assert int(dut.scrub_valid.value) == 0 and int(dut.inj_valid.value) == 0
+        assert int(dut.scrub_valid.value) == 0 and int(dut.inj_armed.value) == 0
         assert int(dut.ue_count.value) == 0 and not int(dut.corr_last_valid.value)
         assert int(dut.scrub_passes.value) == 0 and not int(dut.inject_armed.value)
         assert int(dut.corrected.value) == 0 and int(dut.uncorrectable.value) == 0
         await bench.step()
-        assert int(dut.inject_armed.value) and int(dut.scrub_valid.value)
+        assert int(dut.inject_armed.value)
+        await bench.step()
+        assert int(dut.scrub_valid.value)
         await bench.run(300)
         await bench.quiesce()
         bench.check_counters()
