@@ -88,8 +88,7 @@ module sk_acl_top
     output logic o_irq
 );
 
-  localparam int ECC_MEMS = MAX_TREES * TREE_MEMS + 1;
-  localparam int LOST_W = $clog2(2 * ECC_MEMS + 1);
+  localparam int LOST_W = $clog2(2 * MNT_MEMS + 1);
 
   // memory initialization
   logic [MAX_TREES-1:0] tree_init_done;
@@ -170,12 +169,26 @@ module sk_acl_top
       .o_drain     (drain)
   );
 
+  // maintenance network
+  mnt_cmd_t mnt_cmd;
+  mnt_status_t mnt_status[MNT_MEMS];
+  mnt_status_t tree_status[MAX_TREES][TREE_MEMS];
+  mnt_status_t action_status;
+  scrub_cmd_t scrub_cmd;
+  logic scrub_ready;
+  inj_arm_t inj_arm;
+  logic inj_taken;
+
+  for (genvar tree = 0; tree < MAX_TREES; tree++) begin : g_status_tree
+    for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_status_memory
+      assign mnt_status[tree*TREE_MEMS+memory] = tree_status[tree][memory];
+    end
+  end
+
+  assign mnt_status[MEM_ID_ACTION] = action_status;
+
   // tree pipelines
   tree_result_t tree_result[MAX_TREES];
-  mnt_req_t tree_mnt_req[MAX_TREES][TREE_MEMS];
-  mnt_rsp_t tree_mnt_rsp[MAX_TREES][TREE_MEMS];
-  inj_t tree_inj[MAX_TREES][TREE_MEMS];
-  logic tree_inj_taken[MAX_TREES][TREE_MEMS];
   ecc_report_t tree_report[MAX_TREES][TREE_MEMS];
 
   for (genvar tree = 0; tree < MAX_TREES; tree++) begin : g_tree
@@ -191,20 +204,17 @@ module sk_acl_top
           .i_line     (line),
           .i_desc     (root_desc[tree]),
           .i_next_desc(root_next_desc[tree]),
-          .o_result   (tree_result[tree]),
-          .i_mnt_req  (tree_mnt_req[tree]),
-          .o_mnt_rsp  (tree_mnt_rsp[tree]),
-          .i_inj      (tree_inj[tree]),
-          .o_inj_taken(tree_inj_taken[tree]),
-          .o_report   (tree_report[tree]),
-          .o_init_done(tree_init_done[tree])
+          .o_result    (tree_result[tree]),
+          .i_mnt_cmd   (mnt_cmd),
+          .o_mnt_status(tree_status[tree]),
+          .o_report    (tree_report[tree]),
+          .o_init_done (tree_init_done[tree])
       );
     end else begin : g_absent
       assign tree_result[tree] = '0;
       assign tree_init_done[tree] = 1'b1;
       for (genvar memory = 0; memory < TREE_MEMS; memory++) begin : g_memory
-        assign tree_mnt_rsp[tree][memory] = '0;
-        assign tree_inj_taken[tree][memory] = 1'b0;
+        assign tree_status[tree][memory] = '0;
         assign tree_report[tree][memory] = '0;
       end
     end
@@ -237,13 +247,9 @@ module sk_acl_top
   );
 
   // merge, action read and result queue
-  mnt_req_t action_mnt_req;
-  mnt_rsp_t action_mnt_rsp;
-  inj_t action_inj;
   logic result_push;
   result_t result;
   result_events_t result_events;
-  logic action_inj_taken;
   ecc_report_t action_report;
   stats_event_t stats_event;
 
@@ -256,10 +262,8 @@ module sk_acl_top
       .i_line        (line),
       .i_tree_result (tree_result),
       .i_spill_result(spill_result),
-      .i_mnt_req     (action_mnt_req),
-      .o_mnt_rsp     (action_mnt_rsp),
-      .i_inj         (action_inj),
-      .o_inj_taken   (action_inj_taken),
+      .i_mnt_cmd     (mnt_cmd),
+      .o_mnt_status  (action_status),
       .o_report      (action_report),
       .o_init_done   (action_init_done),
       .o_push        (result_push),
@@ -280,11 +284,6 @@ module sk_acl_top
   );
 
   // image port, regions and commits
-  mnt_req_t scrub_req[MAX_TREES][TREE_MEMS];
-  mnt_req_t scrub_action_req;
-  mnt_rsp_t scrub_rsp[MAX_TREES][TREE_MEMS];
-  mnt_rsp_t scrub_action_rsp;
-
   commit_req_t commit_req;
   commit_rsp_t commit_rsp;
   bounds_write_t bounds_write;
@@ -347,14 +346,12 @@ module sk_acl_top
       .o_img_rvalid      (o_img_rvalid),
       .i_img_rready      (i_img_rready),
       .i_init_done       (init_done_r),
-      .o_mnt_req         (tree_mnt_req),
-      .i_mnt_rsp         (tree_mnt_rsp),
-      .o_action_mnt_req  (action_mnt_req),
-      .i_action_mnt_rsp  (action_mnt_rsp),
-      .i_scrub_req       (scrub_req),
-      .o_scrub_rsp       (scrub_rsp),
-      .i_scrub_action_req(scrub_action_req),
-      .o_scrub_action_rsp(scrub_action_rsp),
+      .o_mnt_cmd         (mnt_cmd),
+      .i_mnt_status      (mnt_status),
+      .i_scrub_cmd       (scrub_cmd),
+      .o_scrub_ready     (scrub_ready),
+      .i_inj_arm         (inj_arm),
+      .o_inj_taken       (inj_taken),
       .i_commit_req      (commit_req),
       .o_commit_rsp      (commit_rsp),
       .o_commit_point    (commit_point),
@@ -412,18 +409,11 @@ module sk_acl_top
       .i_rst_n           (i_rst_n),
       .i_report          (tree_report),
       .i_action_report   (action_report),
-      .i_mem_req         (tree_mnt_req),
-      .i_mem_rsp         (tree_mnt_rsp),
-      .i_action_mem_req  (action_mnt_req),
-      .i_action_mem_rsp  (action_mnt_rsp),
-      .o_scrub_req       (scrub_req),
-      .i_scrub_rsp       (scrub_rsp),
-      .o_scrub_action_req(scrub_action_req),
-      .i_scrub_action_rsp(scrub_action_rsp),
-      .o_inj             (tree_inj),
-      .i_inj_taken       (tree_inj_taken),
-      .o_action_inj      (action_inj),
-      .i_action_inj_taken(action_inj_taken),
+      .i_mnt_status      (mnt_status),
+      .o_scrub_cmd       (scrub_cmd),
+      .i_scrub_ready     (scrub_ready),
+      .o_inj_arm         (inj_arm),
+      .i_inj_taken       (inj_taken),
       .i_scrub_enable    (scrub_enable),
       .i_scrub_interval  (scrub_interval),
       .o_scrub_passes    (scrub_passes),
