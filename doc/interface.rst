@@ -604,11 +604,23 @@ A burst is checked once, at its address handshake, in this order:
 
 The W beats of a refused burst are accepted and discarded. Within an accepted
 burst, a row with any beat whose ``wstrb`` is not all ones is discarded, and the
-burst ends with SLVERR; the other rows of that burst are written. The B
-response of an accepted burst is sent only after every one of its rows has been
-written into its memory. Responses leave in the order of the address
+burst ends with SLVERR; the other rows of that burst are written. A discarded
+row stops counting as an unwritten row of its region in the same way as a
+written one. The B response of an accepted burst is sent only after every one
+of its rows has been written into its memory or discarded, and after the
+region's count of unwritten rows has taken the last of them, so a ``COMMIT``
+or bounds write whose handshake comes after the B handshake never finds a row
+of that burst unwritten. Responses leave in the order of the address
 handshakes, with the burst's ID. Several bursts can be outstanding. While an
 address is held, no later address is taken.
+
+An accepted row is written in a free cycle of its memory, which is a cycle in
+which no key reads that memory. At full admitted load a memory that every key
+reads has one free cycle in eight, and a burst to that memory writes one row
+in each of them. The one exception is a memory whose scrub read or scrub
+write-back waits while its image rows stream: after 15 consecutive image rows
+written while it waits, it takes the next free cycle, so the image rows of a
+burst take at least 15 of every 16 free cycles.
 
 Every read burst is answered with ``arlen + 1`` beats of SLVERR, data zero,
 RLAST on the last beat, and the burst's ID. One read burst is answered at a
@@ -932,9 +944,9 @@ ARREADY is low while two are waiting for their R handshake.
      - 0
      - [6:0] memory ID, [16] flip two bits, [31] armed. Writing 1 to [31]
        arms the injection, which flips bit ``INJECT_POS.POS0`` (and ``POS1``)
-       of the stored row in the next maintenance write to that memory, an
-       image row or a scrub rewrite alike. [31] clears when the write
-       happens. A position beyond the stored row flips nothing, and equal
+       of the stored row in the next image row written to that memory.
+       Scrub write-backs never take an injection. [31] clears when the
+       image row is sent to the memory. A position beyond the stored row flips nothing, and equal
        positions flip one bit.
    * - 0x0314
      - ``INJECT_POS``
@@ -1038,25 +1050,33 @@ ECC errors and scrubbing
 
 A corrected error on a key read or a scrub read increments counter 7 and
 updates ``CORR_LAST``, unless it repeats the (memory, row) already held in
-``CORR_LAST``. Either way it queues a rewrite of the corrected row. An
+``CORR_LAST``. A corrected error on a key read queues a repair of its row,
+which is a scrub read of that row (below). An
 uncorrectable error on a key read forces the fail action as in
 `Classification`_, and an uncorrectable error found by a key read or the
 scrubber is pushed into the 8-entry ``UE_LOG`` and sets
 ``INT_STATUS.UNCORRECTABLE``. When the log is full, the entry is lost, the loss
 count in ``UE_LOG_STATUS`` increments and ``INT_STATUS.LOG_OVERFLOW`` is set.
-A rewrite of a corrected row is dropped if an image row was written to that row
-after the read that found the error.
+A scrub read that finds a correctable error writes the corrected row back in
+a later free cycle of its memory. The write-back does not depend on the report
+being taken. It is dropped if an image row was written to that row in any
+cycle after the scrub read, and nothing is written back after an
+uncorrectable scrub read.
 
 The scrubber, when enabled, reads every row of every memory in rounds, using
 cycles in which no key reads that memory. Round ``n`` reads row ``n mod D`` of
 every memory, where ``D`` is that memory's depth, and ends when every memory
-has granted its read. Rounds start at least one ``SCRUB_CONTROL`` interval
+has been sent its read. The
+reads of a round are sent one per cycle across the block, and each memory has
+at most one scrub read or repair outstanding. Rounds start at least one ``SCRUB_CONTROL`` interval
 apart, and a round still running at the end of the interval delays the next
 one. The round count wraps at the depth of the deepest memory, and
 ``SCRUB_PASSES`` increments at each wrap, so a pass reads every row of the
 deepest memory once and the rows of smaller memories more often. Clearing the
-enable stops new rounds, and a round in progress completes. Image writes take
-precedence over scrub reads and rewrites.
+enable stops new rounds, and a round in progress completes. Image rows take
+precedence over scrub reads and write-backs, both when they are sent and in
+their memory's free cycles, except for the turn after 15 image rows given
+under `Image port`_.
 
 At most one error report is taken in each cycle, from the key reads of every
 memory, the action read and the scrubber together. An uncorrectable report is
@@ -1064,13 +1084,14 @@ taken ahead of a corrected one, and among reports of the same kind the lowest
 memory ID wins. Within one memory, a key read's report is taken ahead of a
 scrub report of the same kind. Every other report of that cycle is lost and
 adds one to counter 10. A lost report is not logged, does not count in
-counter 7 and queues no rewrite. An uncorrectable report that is taken but
+counter 7 and queues no repair. An uncorrectable report that is taken but
 finds the log full counts only in ``UE_LOG_STATUS``, never in counter 10.
 
-A rewrite first reads its row again through the scrubber's port, and that read
-reports its errors like a scrub read (``UE_LOG`` [30] set). At most four
-rewrites wait at a time. A corrected error that finds the queue full, or its
-row already queued, queues nothing and leaves the row to the scrubber.
+A repair reads its row again as a scrub read does. It reports its errors like
+a scrub read (``UE_LOG`` [30] set) and writes the row back under the same
+rules. Repairs are sent ahead of the reads of a round. At most four repairs
+wait at a time. A corrected error that finds the queue full, or its row
+already queued, queues nothing and leaves the row to the scrubber.
 
 A read of ``UE_LOG`` removes the entry it returns in the cycle after its
 address handshake. The removal makes room only from the next cycle, so an
@@ -1080,8 +1101,8 @@ Writing ``INJECT`` with [31] set arms an injection with the memory ID, the
 two-bit flag and the positions that ``INJECT_POS`` holds at that time, and a
 later ``INJECT_POS`` write does not change it. Writing ``INJECT`` with [31]
 clear disarms it. An ``INJECT`` write takes effect after the cycle in which its
-B is first offered. A maintenance write in that cycle still takes the previous
-injection, and the new setting stands afterwards. A memory ID that names no
+B is first offered. An image row sent to its memory in that cycle still takes
+the previous injection, and the new setting stands afterwards. A memory ID that names no
 memory of the build stays armed until the next ``INJECT`` write.
 
 Statistics
@@ -1176,8 +1197,16 @@ Concurrent requests
        cycle from the first in which the region reads FREE up to the write's
        address handshake
      - The write is accepted and the commit is refused with ROWS_PENDING.
-   * - A scrub rewrite and an image row on the same row
-     - The image row wins. A rewrite whose read came before the image row is
+   * - A ``REGION_BOUNDS`` write and an image burst to the same region whose
+       address handshake comes in any cycle from the bounds write's handshake
+       up to its B
+     - Either the bounds write is refused and the burst is checked against
+       the old bounds, or the bounds write takes effect and the burst is
+       checked against the new bounds. Which one happens is free, but a burst
+       accepted under the old bounds always refuses the bounds write, so no
+       row is written outside the bounds that its region holds.
+   * - A scrub or repair write-back and an image row on the same row
+     - The image row wins. A write-back whose read came before the image row is
        dropped.
    * - A statistics snapshot and a hit on the same rule
      - The hit is counted either in the snapshot or in the counters that
