@@ -374,22 +374,6 @@ package sk_pkg;
     action_t              action;
   } spill_result_t;
 
-  // maintenance port of one memory; data in the memory's own layout
-  typedef struct packed {
-    logic                      valid;
-    logic                      write;
-    logic [ROW_W-1:0]          row;
-    logic [MAX_ROW_DATA_W-1:0] data;
-  } mnt_req_t;
-
-  typedef struct packed {
-    logic                              ready;
-    logic                              rvalid;
-    logic [ACTION_WORDS-1:0]           rcorrected;
-    logic [ACTION_WORDS-1:0]           runcorrectable;
-    logic [MAX_ROW_DATA_W-1:0]         rdata;
-  } mnt_rsp_t;
-
   typedef struct packed {
     logic                 valid;
     logic                 two;
