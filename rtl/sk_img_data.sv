@@ -72,10 +72,12 @@ module sk_img_data
   logic [MEM_ID_W-1:0] next_mem_id;
   logic [ROW_W-1:0] next_row;
 
-  // only a beat that ends a row needs room in the finished-row register
+  // Only a beat that ends a row needs room in the finished-row register. The
+  // head's take of that row is left out, because its credit lookup would
+  // otherwise reach WREADY, so such a beat waits one cycle.
   assign row_end = !w_four_r || w_beat_r == 2'd3;
   assign burst_end = w_count_r == w_len_r;
-  assign row_blocked = !w_refused_r && row_end && row_r.valid && !i_row_ready;
+  assign row_blocked = !w_refused_r && row_end && row_r.valid;
   assign w_ready = w_loaded_r && !row_blocked;
   assign w_handshake = w_ready && i_img_wvalid;
   assign row_bad = w_row_bad_r || !(&i_img_wstrb);

@@ -60,14 +60,10 @@ module sk_mnt_head
   logic send_scrub;
   logic inject;
 
-  always_comb begin
-    row_credit = 1'b0;
-    for (int i = 0; i < MNT_MEMS; i++) begin
-      if (i_row.mem_id == MEM_ID_W'(i)) begin
-        row_credit = credit[i];
-      end
-    end
-  end
+  logic [(1<<MEM_ID_W)-1:0] credit_by_id;
+
+  assign credit_by_id = (1 << MEM_ID_W)'(credit);
+  assign row_credit = credit_by_id[i_row.mem_id];
 
   assign send_image = i_row.valid && row_credit;
   assign send_scrub = !send_image && i_scrub_cmd.valid;
