@@ -369,6 +369,7 @@ class Bench:
         rng = self.rng
         dut = self.dut
         self.drive("i_rst_n", self.rst_n)
+        self.reset_age = 0 if self.rst_n else getattr(self, "reset_age", 0) + 1
         self.drive("i_init_done", self.init_done)
 
         if self.aw_current is None and self.aw_queue and self.rst_n:
@@ -494,10 +495,12 @@ class Bench:
         if not self.rst_n:
             if awready or wready or arready:
                 raise CheckError(f"a ready is high during reset at cycle {now}")
-            if bvalid or rvalid or int(dut.o_commit_rsp_valid.value):
-                raise CheckError(f"a valid is high during reset at cycle {now}")
-            if int(dut.o_mnt_valid.value) or int(dut.o_inj_taken.value):
-                raise CheckError(f"maintenance command during reset at cycle {now}")
+            # valids are registered, so they fall at the first edge that samples the reset
+            if self.reset_age > 1:
+                if bvalid or rvalid or int(dut.o_commit_rsp_valid.value):
+                    raise CheckError(f"a valid is high during reset at cycle {now}")
+                if int(dut.o_mnt_valid.value) or int(dut.o_inj_taken.value):
+                    raise CheckError(f"maintenance command during reset at cycle {now}")
             self.reset_slots()
             return
         if not self.init_done and (awready or arready):
