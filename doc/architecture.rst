@@ -5,8 +5,9 @@ The block is one pipeline that never stalls. A key accepted in cycle 0 moves
 one stage per cycle and its result is pushed into the result queue at the end
 of stage 37, so it leaves in cycle 38 when the result port is ready. Rule
 memories are read only by keys at fixed stages. Every other cycle of a memory
-is a maintenance slot, used by the initialization sweep, image writes and the
-scrubber.
+is a free cycle, used by the initialization sweep, image writes and the
+scrubber. Image rows and scrub reads reach the memories over one registered
+maintenance bus, and each memory reports back over a four-bit status return.
 
 Units
 -----
@@ -27,33 +28,36 @@ Units
        the spill bank and the merge. Reports the oldest epoch in flight.
    * - ``sk_tree``
      - One tree pipeline: two ``sk_cut`` levels, six ``sk_split`` levels and
-       ``sk_leaf``.
+       ``sk_leaf``, with the maintenance bus registers and the status return
+       of its memories.
    * - ``sk_spill``
      - Spill bank: entries in flops, eight compared per level, shadow and
        active bits, drain tracking.
    * - ``sk_merge``
-     - Best of the trees and the spill bank, action read, result format.
+     - Best of the trees and the spill bank, action read, result format, and
+       the bus registers and status register of the action memory.
    * - ``sk_resq``
      - 40-entry result queue with its output register.
    * - ``sk_update``
-     - Image port and burst checks (``sk_img_write``), write data and row
+     - Image port, burst checks and burst counts (``sk_img_write``), row
        assembly (``sk_img_data``), region table, bounds checks and epoch
        reclaim (``sk_region_table``), commits (``sk_commit``) and the
-       maintenance arbiters (``sk_mnt_arb``).
+       maintenance head (``sk_mnt_head``).
    * - ``sk_csr``
      - AXI4-Lite slave and registers, with the write channel and decode in
        ``sk_csr_write``, the read channel and register mux in
        ``sk_csr_read`` and the event counters in ``sk_csr_counters``.
    * - ``sk_ecc``
-     - Error injection control, the scrubber and rewrite engine
-       (``sk_scrub``), error report arbitration, ``CORR_LAST`` and the
-       uncorrectable-error log (``sk_ecc_log``).
+     - Error injection control, scrub rounds, the repair queue and the scrub
+       credits (``sk_scrub``), error report arbitration, ``CORR_LAST`` and
+       the uncorrectable-error log (``sk_ecc_log``).
    * - ``sk_stats``
      - Per-rule packet and byte counters with read-modify-write
        forwarding, saturation and snapshot-and-clear.
    * - ``sk_ecc_mem``
      - One ECC-protected memory: RAM wrapper, SECDED encoder and decoder,
-       key port, maintenance port, error injection, initialization sweep.
+       key port, maintenance slot (image entry, scrub entry, status
+       register), error injection, initialization sweep.
    * - ``sk_ram_1rw``, ``sk_ram_1r1w``
      - RAM wrappers that tile large arrays onto ASAP7 macros.
 
@@ -116,28 +120,19 @@ Memories
 --------
 
 Every rule memory is an ``sk_ecc_mem``: the RAM, a SECDED encoder on the write
-path, a decoder on the read path, and an arbiter that grants the maintenance
-port only in cycles in which the key pipeline does not read. Maintenance reads
-return two cycles after their grant.
+path, a decoder on the read path, and a maintenance slot that writes image
+rows and makes scrub reads and write-backs in the cycles in which no key reads
+the memory. The slot is described with the maintenance network below.
 
-A maintenance request is registered in the memory's own stage in the first
-cycle it is shown, together with its encoded row and its decoded tile row
-enables, and is granted only from that stage. The macro pins therefore see
-flops and the key-read select, never the arbitration of the update engine.
-A request is never granted in the cycle it first appears, and the stage is
-empty in the cycle after a grant, so a memory grants at most every other
-cycle. Free slots at full load are eight cycles apart, so this costs no slot
-there.
-
-The grant also does not wait for the key pipeline's read enable, which
-arrives late in the address stage. Every memory is told one cycle ahead
-whether a key will read it and registers that, and the grant is taken from
-the register. Each level decodes its next read from the valid and bad-key bits
-of the stage before its address stage and from the pointer that the level
-above is about to register. Cut 0 takes the descriptor that the root is about
-to sample, and the action memory takes the input of its read-enable flop. For
-the cut, split and action memories the decode is exact, so maintenance gets
-every cycle in which no key reads the memory.
+A free cycle does not wait for the key pipeline's read enable, which arrives
+late in the address stage. Every memory is told one cycle ahead whether a key
+will read it and registers that, and a cycle is free when initialization is
+done and that register is clear. Each level decodes its next read from the
+valid and bad-key bits of the stage before its address stage and from the
+pointer that the level above is about to register. Cut 0 takes the descriptor
+that the root is about to sample, and the action memory takes the input of its
+read-enable flop. For the cut, split and action memories the decode is exact,
+so maintenance gets every cycle in which no key reads the memory.
 
 The leaf columns decode only the level, not the leaf's first slot and count,
 because that decode would follow the split compare of the level above within
@@ -146,13 +141,6 @@ every column, including columns outside its leaf. Slots left empty by
 admission carry no key, so every column still has a free cycle in every
 eight at full load. Assertions in ``sk_ecc_mem`` and in each level check that
 every key read was announced and every announced level read takes place.
-
-The maintenance port of each memory is driven by ``sk_update``. It holds one
-image row per memory, assembled in place from the beats, and presents it ahead
-of scrub reads and rewrites. A scrub request that the memory has already seen
-keeps the port until it is granted, because the memory's request stage must
-match the request shown to it. A request is held until granted. At full
-admitted load every memory has at least one free cycle in every eight.
 
 Arrays of at most 4,096 bits are built from flops. Larger ones are tiled onto
 the ASAP7 one-port ``fakeram7`` macros (rule memories) and the 1R1W
@@ -202,14 +190,270 @@ own enable. The default configuration is tiled as follows:
 That is 1,280 macros. The widths are the stored codewords (an action row holds
 four), and the depths follow the formulas of the interface specification.
 
+Maintenance network
+-------------------
+
+One maintenance head in ``sk_update`` sends every image row write and every
+scrub read to the memories over one registered request bus. Each memory takes
+the commands addressed to it into its own slot and reports each event on a
+four-bit status return. The head sends at most one command per cycle. No
+port of ``sk_update``, ``sk_ecc`` or ``sk_tree`` carries a row per memory.
+``sk_update`` drives the 559-bit bus and receives 4 status bits from each of
+the 65 memory positions, and ``sk_ecc`` receives the same status and sends
+scrub commands to the head.
+
+Memories are numbered by one memory ID, which is also their index in every
+per-memory array of the network. Memory m of tree pipeline p has ID 16p + m,
+with cut 0 and cut 1 at m = 0 and 1, split levels 0 to 5 at m = 2 to 7 and
+leaf column c at m = 8 + c. The action memory has ID 64. Positions of
+pipelines or leaf columns absent from a build get no command and report zero.
+
+.. list-table:: Request bus (``mnt_cmd_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Use
+   * - ``valid``
+     - 1
+     - A command is on the bus in this cycle.
+   * - ``scrub``
+     - 1
+     - Clear for an image row write, set for a scrub read.
+   * - ``mem_id``
+     - 7
+     - Target memory.
+   * - ``row``
+     - 16
+     - Target row.
+   * - ``inj``
+     - 22
+     - Error injection on an image row write (a valid bit, a bit that asks
+       for two flips instead of one, and two codeword bit positions).
+   * - ``data``
+     - 512
+     - Row data in the memory's own layout, low bits used (cut 46, split
+       483, leaf slot 500, action row of four packed 29-bit words 116).
+
+.. list-table:: Status return (``mnt_status_t``, one per memory)
+   :header-rows: 1
+
+   * - Bit
+     - Set for one cycle when
+   * - ``landed``
+     - The image entry was written to the RAM.
+   * - ``scrub_corrected``
+     - A scrub read's outcome is known and some word was corrected and none
+       was uncorrectable.
+   * - ``scrub_uncorrectable``
+     - A scrub read's outcome is known and some word was uncorrectable.
+   * - ``scrub_freed``
+     - The scrub entry became empty: clean outcome, uncorrectable outcome,
+       write-back written or write-back dropped.
+
+Head and bus
+~~~~~~~~~~~~
+
+The head (``sk_mnt_head``) takes finished image rows from the row assembly
+and scrub commands from ``sk_ecc``, both with valid and ready. It holds one
+image credit for every memory present. An image row is sent only while its
+memory's credit is held. Sending takes the credit, and the memory's landed
+report gives it back. An image row goes first whenever its credit is held.
+Otherwise a waiting scrub command is sent. The head does not credit scrub
+commands, because ``sk_ecc`` holds one scrub credit per memory and offers a
+command only for a memory whose credit it holds. A command therefore never
+finds its entry full, and nothing is dropped or overwritten.
+
+.. list-table:: Ports of ``sk_mnt_head``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``i_row``, ``o_row_ready``
+     - in, out
+     - ``img_row_t``, 1
+     - Finished image row with its memory ID, row and burst tag.
+   * - ``i_scrub_cmd``, ``o_scrub_ready``
+     - in, out
+     - ``scrub_cmd_t``, 1
+     - Scrub read or repair from ``sk_ecc``.
+   * - ``i_inj_arm``, ``o_inj_taken``
+     - in, out
+     - ``inj_arm_t``, 1
+     - Armed injection. ``o_inj_taken`` pulses when the marks leave with an
+       image row to the armed memory.
+   * - ``o_mnt_cmd``
+     - out
+     - ``mnt_cmd_t``
+     - The request bus, from a register.
+   * - ``i_mnt_status``
+     - in
+     - ``mnt_status_t`` x 65
+     - Status return of every memory position.
+   * - ``o_landed_count``
+     - out
+     - 4 bits x 8
+     - Rows of each burst tag counted landed, registered.
+   * - ``o_busy``
+     - out
+     - 1
+     - Rows sent and not yet counted, which keep the update engine from
+       reporting idle.
+
+The bus leaves the head's command register. ``sk_tree`` registers the
+commands addressed to its pipeline at its entry, then once more in one of two
+copies, one for cut 0 to split 2 and one for split 3 to the leaf columns, so
+layout can place each copy near its memories. ``sk_merge`` registers the
+commands for the action memory twice. The valid bits of these registers are
+reset, and their data is loaded only with a valid command. Every memory sees a
+command at its slot input two cycles after the head register, and every
+memory's status reaches ``sk_update`` and ``sk_ecc`` two cycles after the
+event, through its own status register and one more in ``sk_tree`` or
+``sk_merge``.
+
+The head registers the landed bits on input. A credit is usable in the cycle
+in which that register shows the report. The head keeps the burst tag of the
+row in flight to each memory, and it counts the registered reports of each of
+the eight burst tags into a registered count (``o_landed_count``). No path
+runs from a status input to the counts or from one memory's grant to
+another's credit in one cycle.
+
+Memory slot
+~~~~~~~~~~~
+
+Each slot holds one image entry and one scrub entry beside its RAM. An image
+command is encoded between the bus and the entry, so the check bits are
+computed once, on the write path, and the injection marks are kept with the
+entry. A scrub command loads only its row.
+
+In a free cycle the image entry is written first. The scrub entry is served
+when the image entry is empty, or when it has waited while 15 consecutive
+image writes were made (``SCRUB_TURN``). The count restarts whenever the scrub
+entry is served or is not waiting. A scrub read's outcome is decoded in the
+next cycle. A clean or uncorrectable outcome frees the entry, and nothing is
+written back after an uncorrectable one. A corrected outcome keeps the whole
+corrected row in the entry, with the action row's clean words as read, and
+writes it back in a later free cycle. The write-back is dropped if an image
+row is written to the same row in any cycle after the scrub read, including
+the cycle in which the outcome is decoded. Error injection flips the marked
+codeword bits of an image row as it is written, so a scrub write-back never
+carries an injection. The initialization sweep stays local to the memory and
+uses every cycle, and commands wait in their entries until it ends.
+
+Timing
+~~~~~~
+
+The latencies below are fixed and the same for every memory. A command in the
+head register in cycle h is written in cycle w, the first free cycle of its
+memory from h + 3 on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - h
+     - Command in the head register (the bus)
+   * - h + 1
+     - Entry register of the tree pipeline or of the action memory
+   * - h + 2
+     - Second register, at the slot input
+   * - h + 3
+     - Entry valid in the slot
+   * - w
+     - Row written in a free cycle
+   * - w + 1
+     - Status register of the memory
+   * - w + 2
+     - Status register of the pipeline, at the inputs of ``sk_update`` and
+       ``sk_ecc``
+   * - w + 3
+     - Landed report registered in the head, credit usable, next row to the
+       memory loaded into the head register
+   * - w + 4
+     - Landed count of the burst registered
+   * - w + 5
+     - Burst count and region pending view updated
+   * - w + 6
+     - B response offered at the earliest, if this was the burst's last row
+   * - w + 7
+     - Next row to the same memory valid in its slot
+
+Rate
+~~~~
+
+At full admitted load each memory has at least one free cycle in every eight,
+because slot 7 never admits a key. The credit loop spans 8 cycles, from a write
+in w to the next row valid in the slot in w + 7, so the next row is ready one
+cycle before the next free cycle at w + 8, and a burst to one memory lands one
+row in every free cycle of that memory. Under lighter load the loop limits a
+memory to one image row in every 7 cycles. While a scrub entry waits, it takes
+one free cycle after every 15 image writes, so an image stream to its memory
+keeps at least 15 of every 16 free cycles. The tests ``top_image_rate`` and
+``top_scrub_turn`` measure these rates, and the protocol models check the order
+of events at the counts and in the slot.
+
+Row assembly needs only the row being assembled and one finished row, because
+the W channel carries one burst at a time. It drops WREADY when a beat would
+finish a row while the finished-row register is still full, even in the cycle
+in which the head takes that row, which keeps the head's credit lookup off the
+WREADY path. Such a beat waits one cycle. A burst to one memory is limited far
+more by that memory's free cycles, so the wait costs no rate at full load.
+
+Scrubbing
+~~~~~~~~~
+
+``sk_scrub`` in ``sk_ecc`` sends rounds of scrub reads. Round n sends one
+command for row n mod D of every memory present, where D is that memory's
+depth, and it ends in the cycle in which its last command is handed to the
+head. Rounds start at most once per ``SCRUB_CONTROL`` interval, and
+``SCRUB_PASSES`` counts the wraps of the deepest memory. A command is offered
+only for a memory whose scrub credit is held, and the status bit
+``scrub_freed`` returns the credit, so each memory has at most one scrub read
+or repair outstanding. ``sk_scrub`` remembers the row it sent to each memory
+and turns the corrected and uncorrectable bits into scrub error reports for
+the log.
+
+A corrected error on a key read that the log takes queues a repair in a
+4-deep queue, which drops duplicates and, when full, leaves the row to the
+rounds. A repair is a scrub command for that memory and row and goes ahead of
+round commands. A scrub read's own corrected error is written back by the slot
+and queues nothing.
+
 Update engine
 -------------
 
-Image bursts are checked at the address handshake against the region table,
-assembled into rows and queued for their memories. The B response waits for
-the last row of its burst to land. Each region counts its rows accepted and not
-yet written, including a handshake in the current cycle, so a commit evaluated
-in that cycle sees them.
+Image bursts are checked at the address handshake against the region table
+and the region bounds. Each accepted burst takes one of eight burst entries,
+whose tag travels with its rows to the head, and the entry counts the rows of
+the burst that have not yet been counted landed. The row assembly
+(``sk_img_data``) takes the W beats of one burst at a time, in address order,
+and hands each finished row to the head. Rows of a refused burst are never
+sent. A row with a partial strobe is discarded, and its count is released in
+the cycle of its last beat, as a landed report would release it. The burst
+then ends with SLVERR.
+
+Each cycle the head's landed counts are subtracted from the burst entries. A
+row therefore stays pending from its address handshake until the end of the
+cycle in which its report is in the head's count register (w + 4), whether it
+is still in assembly, waiting for its credit, on the bus, in its slot or on
+the status return. A region is pending while any of its burst entries has
+rows left or while the burst whose address is being taken in the current cycle
+names it. Commits and bounds writes read this view, so a commit or bounds
+write evaluated in the cycle of an address handshake, or while a row is
+anywhere in the network, is refused. The pending field of ``REGION_STATE``
+reads the same burst entries. An
+address held on a draining region also keeps that region pending for commits
+from the cycle the region turns FREE until its handshake.
+
+The B response of a burst is offered, in address order, once all its beats
+have been taken and its entry reads zero in the same registers that the
+pending view reads. A COMMIT taken in any cycle after the B handshake
+therefore never finds the burst's rows pending. The protocol models check
+this rule and show that a B response offered when the last report reaches the
+head lets such a commit be refused.
 
 A commit is evaluated in one cycle from the profile's descriptor states and the
 region table. At the commit point the new regions go ACTIVE and the old ones

@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and who read only the requirements and the plan. A second reading of the plan
-added cases 10 to 13. Each row gives the failing case, its severity, the fix
-and the test or run that covers it. Tests are named as registered with make
-(``make test-NAME``). A test marked as not yet written, or as a known failure,
-is listed in the README's known issues.
+The plan was reviewed before design work, independently of its writing and
+from the requirements and the plan alone. A second reading of the plan added
+cases 10 to 13. Each row gives the failing case, its severity, the fix and the
+test or run that covers it. Tests are named as registered with make
+(``make test-NAME``), and protocol model runs by their target in
+``model/Makefile``. A test marked as not yet written, or as a known failure,
+is listed in the README's known issues. Rows are numbered within each table.
 
 .. list-table::
    :header-rows: 1
@@ -143,3 +144,90 @@ is listed in the README's known issues.
 Not adopted: a check of every level's read address against the key's region
 bounds. A malformed image can only misroute its own keys, and it cannot write
 a region that a key holds.
+
+Review of the maintenance network
+---------------------------------
+
+The maintenance network replaces the row-wide maintenance ports that
+``sk_update`` and ``sk_ecc`` drove into every memory with one registered
+request bus, a slot at every memory and narrow status returns. The change was
+reviewed in the same way before its RTL was written. Rows 12 and 13 were
+already settled in the interface specification and the released RTL, and the
+network must keep them, so they are tested again on the new design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 10
+     - An eight-row burst to a FREE split region has a partial strobe on its
+       fourth row after rows 0 to 2 have landed. If the rest of the burst is
+       dropped without a report, its B never comes and the region's pending
+       count never clears, so every commit and bounds write naming the region
+       is refused until reset.
+     - high
+     - A row with a partial strobe is discarded and releases its burst and
+       region counts as a landed report does. The other rows are written,
+       only ever into the FREE region, and the burst ends with SLVERR once
+       its written rows have landed.
+     - ``top_partial_strobe`` (a partial strobe in the middle and on the last
+       row of a burst at full load, then a commit naming the region), the
+       ``network-discard-silent`` model run.
+   * - 11
+     - The last row of a burst lands and B is offered while the region count,
+       which sums the reports of several memories in a two-cycle pipeline,
+       still holds the row. A COMMIT taken in the next cycle is refused
+       although the host waited for B.
+     - medium
+     - B is offered only once the burst count reads zero in the registers
+       from which the region's pending view is derived, at the earliest five
+       cycles after the row is written. Rows on the bus, in a slot or with a
+       report on the way back count as pending.
+     - ``top_commit_after_b`` (a commit in the cycle after B, to one memory
+       and to several memories of the region, at full load), ``mnt_small``
+       and ``mnt_two`` (landed count timing in the head), the
+       ``network-b-at-report`` and ``network-bus-uncounted`` model runs.
+   * - 12
+     - The region retired by a commit stays ACTIVE until the retirement
+       reaches the root stage, so an image address for it in the cycle after
+       the commit's B would be refused instead of held.
+     - none
+     - Not a fault. A region retired by a commit holds writes as a DRAINING
+       region does from the commit point's own cycle, and the network keeps
+       that rule.
+     - ``top_retired_region_write`` (the next update's address in the cycle
+       after the commit's B, held until the drain and then written), the
+       ``network-no-retiring`` model run.
+   * - 13
+     - A bounds write for FREE region A finds no pending row while the image
+       port takes a burst to A in the same cycle against the old bounds. Once
+       another region is moved over the freed rows and committed, A's late
+       rows land in it.
+     - none
+     - Not a fault. The pending view counts an address handshake taken in
+       the cycle of the check, and with the network it also counts rows on
+       the bus, in slots and with reports on the way back.
+     - ``top_bounds_image_race`` (a bounds write and an image address to one
+       region in the same cycle), the ``network-bounds-registered`` model
+       run.
+   * - 14
+     - A scrub read of memory M finds a single-bit error while the host
+       streams 512 rows to M. The image entry takes every free cycle for
+       about 4,000 cycles, so the write-back waits, and M's scrub credit
+       stays taken, which also holds back repairs after corrected key reads
+       on M.
+     - medium
+     - After 15 consecutive image writes while the scrub entry waits, the
+       scrub entry takes the next free cycle. At full load an image stream
+       still gets at least 15 of every 16 free cycles of its memory. A
+       write-back is dropped if an image row was written to its row after
+       the scrub read.
+     - ``top_scrub_turn`` (a corrected row under a long image stream to its
+       memory at full load, with the image rate measured), ``mnt_small`` and
+       ``mnt_two`` (slot order and write-back drop), the ``network-no-turn``
+       and ``network-no-drop`` model runs.

@@ -1,16 +1,20 @@
 Protocol models
 ===============
 
-The commit, reclaim and write-hold protocol of ``sk_update`` is model-checked
-in Murphi before its RTL is written. Two models in ``model/`` check it at the
-smallest size at which its requests collide. The message model
-(``commit_messages.m``) has no clock and lets every event happen in any order
-that the protocol allows. The pipeline model (``commit_pipeline.m``) advances
-the root sample, the commit point, the delayed apply, the epoch delay line and
-the drain check together, one rule per clock, with every input chosen freely
-in every cycle.
+The commit, reclaim and write-hold protocol of ``sk_update`` and the
+maintenance network that carries image rows to the memories are model-checked
+in Murphi. Three models in ``model/`` check them at the smallest size at which
+their requests collide. The message model (``commit_messages.m``) has no clock
+and lets every event happen in any order that the protocol allows. The commit
+pipeline model (``commit_pipeline.m``) advances the root sample, the commit
+point, the delayed apply, the epoch delay line and the drain check together,
+one rule per clock, with every input chosen freely in every cycle. The
+maintenance network model (``mnt_pipeline.m``) steps image rows through row
+assembly, the head, the request bus, the memory slot, the status return and
+the head's count pipeline cycle by cycle, against commits, bounds writes,
+write responses and the slot's scrub entry.
 
-Both models are run by ``make -C model``. It needs the Debian package rumur
+All three are run by ``make -C model``. It needs the Debian package rumur
 and a C compiler. The generated verifiers are compiled with ``-O2 -mcx16``,
 and everything they produce goes to ``build/model/``. The models run with four
 threads. The counterexample runs below use one thread, which keeps the search
@@ -49,8 +53,9 @@ and a refusal of a write to a region that the committed version does not name.
 
 The model has no clock, so a key could stay in flight while the epoch wraps.
 The bound on key lifetime is therefore assumed: a commit is enabled only while
-every key past the root is less than half the epoch range behind the epoch
-that the commit installs. The pipeline model checks this bound cycle by cycle.
+every key past the root is less than half the epoch range behind the epoch that
+the commit installs. The commit pipeline model checks this bound cycle by
+cycle.
 
 Deadlock freedom is checked by a rule that stops all traffic for good at any
 step. From then on no key, image write or control write is offered, and every
@@ -59,8 +64,8 @@ from which no rule can fire, and the only rule that may fire in a finished
 state requires that no write is held, the control port is free and no region
 or spill entry is retiring, draining or waiting for rows.
 
-Pipeline model
---------------
+Commit pipeline model
+---------------------
 
 The pipeline is shortened. A key accepted in cycle a (stage 0) samples the
 root at stage 2 in cycle a + 2, so D = 2 as in the design, and makes its last
@@ -90,6 +95,69 @@ error if a region retired at T is not FREE in cycle T + 5 or a write is held
 for more than four cycles, whatever the traffic. For the design's pipeline the
 same bound is FREE by cycle T + 35 (T + last read stage + 1).
 
+Maintenance network model
+-------------------------
+
+The network model has one tree pipeline with two regions and one memory, the
+control port, the image port and the memory's slot. It counts cycles as the
+design does, and it keeps the latencies of the design unchanged. A row
+accepted at its address handshake in cycle a passes the following places.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Cycles
+     - Holder
+   * - Assembly
+     - a + 1 to f
+     - Row assembly, until the last beat in cycle f (any later cycle)
+   * - Finished
+     - f + 1 until sent
+     - Finished-row register, waiting for the memory's image credit
+   * - Bus
+     - h, h + 1, h + 2
+     - Head register, entry register of the pipeline, slot input
+   * - Slot
+     - h + 3 to w
+     - Image entry, written in the first free cycle w that it is given
+   * - Status
+     - w + 1, w + 2
+     - Status register of the memory, status register of the pipeline
+   * - Head
+     - w + 3
+     - Registered status in the head (``landed_r``), image credit usable
+   * - Count
+     - w + 4
+     - Registered landed count of the burst (``o_landed_count``)
+
+The burst count and the region's pending count read zero from w + 5, and the
+burst's B response is offered in the first cycle in which they do. A row
+whose last beat has a partial strobe is discarded in cycle f and counted in
+f + 1 as a landed report would be. A row is sent only while the memory's image
+credit is held. The credit is taken when the row is sent and is usable again
+in w + 3, so the next row can enter the slot in w + 7.
+
+Every free cycle of the memory is an input, so a row may wait in its slot for
+any number of cycles. In a free cycle the image entry is written first. The
+scrub entry is served instead once it has been passed over by ``TURN`` image
+writes while waiting, and its count restarts when it is served. A scrub
+command arrives in any cycle in which the entry is empty. A scrub read
+finishes clean (the entry is freed) or corrected (the entry keeps the row and
+waits for a second free cycle to write it back). An image write in a cycle
+after the read may be to the scrub entry's row, in which case the write-back
+is dropped.
+
+The control port executes descriptor writes, bounds writes and commits, with
+the commit pipeline model's hold after a commit. A commit is decided in cycle
+T on the registers of T plus an image address handshake of T. A bounds write
+is decided the same way and flips a generation bit of its region, which every
+row copies at its address handshake. A retired region turns DRAINING at
+T + 2 and FREE in any later cycle, because the commit pipeline model already
+bounds the drain. Keys are not modelled. A row that lands only in a FREE
+region cannot land under a key, because the commit pipeline model checks that
+no key holds a FREE region.
+
 Sizes
 -----
 
@@ -98,62 +166,109 @@ Sizes
 
    * - Item
      - Message model
-     - Pipeline model
+     - Commit pipeline model
+     - Network model
    * - Profiles
+     - 1
      - 1
      - 1
    * - Trees
      - 1
      - 1
+     - 1
    * - Regions of the tree
      - 2, symmetric
      - 2
+     - 2
+   * - Memories
+     - none
+     - none
+     - 1, with one image and one scrub entry
    * - Spill entries
      - 1
      - 1
+     - none
    * - Pending rows per region
      - at most 1
      - at most 1
+     - at most 1, rows of both regions in flight together
+   * - Rows per burst
+     - 1
+     - 1
+     - 1
    * - Default action values
      - 2
      - 2
+     - none
    * - Epoch
      - 2 bits
      - 2 bits
+     - none
    * - Keys in flight
      - up to 2 before the root and 2 past it
      - one per stage, stages 1 to 4
+     - none
    * - Descriptor values
      - empty or either region
      - either region (empty at reset)
+     - either region (empty at reset)
+   * - Image writes before a waiting scrub entry takes its turn
+     - none
+     - none
+     - 2 (15 in the design)
 
 Left out
 ~~~~~~~~
 
-A second tree was tried in the message model, which explored 41 million
-states in five minutes without finishing, so it is left out. Every tree has its own
+A second tree was tried in the message model, which explored 41 million states
+in five minutes without finishing, so it is left out. Every tree has its own
 region table, descriptor banks, select bit and armed bit. What trees share is
 the control port, the commit point, the apply and the epoch, and these are
-exercised by commits that carry only the spill flag. Both models flip every
-masked select bit in the same step as the rest of the apply.
+exercised by commits that carry only the spill flag. The message and commit
+pipeline models flip every masked select bit in the same step as the rest of
+the apply.
 
 A second spill entry and a second profile are left out because entries do not
 interact. The commit acts on each entry owned by its profile through one owner
 compare, and is left to simulation.
 
-The models leave out the W channel and B responses of the image port, bounds
-checks, row assembly, maintenance-slot arbitration, scrub rewrites, ECC and
-reset. A row may land in any later step or cycle, which includes every timing
-that the maintenance slots can give it. The cycles in which a commit is
-evaluated before its commit point are not modelled, because every check is
-made on the state of cycle T. An evaluation that checks the armed bits and
-region states earlier is still correct, since only the control port can move
-a region out of FREE and it is busy with this commit, but the pending-row
+The message and commit pipeline models leave out the W channel and B responses
+of the image port, bounds checks, row assembly, the maintenance network, scrub
+write-backs, ECC and reset. In them a row may land in any later step or cycle,
+and its landing clears its count at once. That stands for the cycle in which
+the landed report reaches the head's counts, which the network model checks
+from the other side. None of the models covers reset. The cycles in which a
+commit is evaluated before its commit point are not modelled, because every
+check is made on the state of cycle T. An evaluation that checks the armed bits
+and region states earlier is still correct, since only the control port can
+move a region out of FREE and it is busy with this commit, but the pending-row
 check must be made in T.
 
-The pipeline model checks the rules for a pipeline from stage 2 to stage 4.
-They depend on the pipeline's length only through the reclaim bound above and
-the epoch width below.
+The commit pipeline model checks the rules for a pipeline from stage 2 to
+stage 4. They depend on the pipeline's length only through the reclaim bound
+above and the epoch width below.
+
+The network was first added to the commit pipeline model. Even with one row in
+flight and the assembly and slot waits cut to one cycle, that model explored
+more than three million states in 150 s with four threads and had not
+finished, so the network has its own model. It leaves out the keys, the spill
+bank, the default action and the epoch, which the commit pipeline model
+checks, and it takes the drain of a retired region as any number of cycles.
+
+The network model has one memory, so the head's credits of several memories,
+the sum of landed reports from several memories in one cycle and a burst whose
+rows go to several leaf columns are left to the head's unit bench and to the
+top-level tests. Every memory sees the same fixed latencies, so a second
+memory adds no new order of events at the counts. A burst has one row, which
+leaves out a partial strobe in the middle of a burst and the SLVERR response
+that follows its written rows. The response code, the order of B responses and
+the ECC outcome itself are not modelled.
+
+The scrub turn is 2 in the model, because the slot's order does not depend on
+its value and a turn of 15 makes the search for its counterexample take
+112 steps. The model was run once by hand with a turn of 15. It passed with
+178,672 states in 60 s, and its variant without the turn found the
+counterexample after 175 s on one thread.
 
 Properties
 ----------
@@ -189,12 +304,36 @@ Properties
    * - Refusal
      - A write is refused only for a region that the committed version names.
      - ``write refused to a region that is not committed``
+   * - Bounds
+     - Network model: a row lands within the bounds that its region had at
+       the row's address handshake.
+     - ``row lands outside the bounds it was accepted for``
+   * - Counts
+     - Network model: a region counts a row from its address handshake until
+       its landed report or its discard has been counted, and never longer.
+     - ``region counts a row that is no longer in flight``,
+       ``row in flight that its region does not count``
+   * - Response
+     - Network model: a commit decided after a burst's B response is never
+       refused for that burst's rows.
+     - ``commit refused for rows of a burst already answered``
+   * - Slot order
+     - Network model: a waiting scrub entry is passed over by at most
+       ``TURN`` image writes. A scrub write-back never overwrites an image
+       row written after the scrub read.
+     - ``scrub entry passed over after its turn``,
+       ``scrub write-back overwrites a newer image row``
    * - Progress
-     - Message model: no deadlock once traffic stops. Pipeline model: the
-       reclaim and hold bounds above.
+     - Message model: no deadlock once traffic stops. Commit pipeline model:
+       the reclaim and hold bounds above.
      - ``deadlock``,
        ``retired region not reclaimed within the bound``,
        ``image write held longer than the reclaim bound``
+
+The ownership and refusal checks are made in the network model too, except
+the checks that involve keys. The network model also stops with ``second row
+accepted for one region`` if a region would hold more rows than the model
+carries, which no run with the rules as decided reaches.
 
 Every cover point below must be reached, or the run fails.
 
@@ -210,7 +349,7 @@ Every cover point below must be reached, or the run fails.
        once its region is FREE. A commit keeps its tree's current region. An
        update reuses a drained region. A commit is refused for pending rows,
        and while its region drains.
-   * - Pipeline
+   * - Commit pipeline
      - A key is accepted in the commit cycle, one cycle before it (sampling
        the old version in the apply cycle) and two cycles before it. A write
        is held in T + 1. A held write is released in the cycle its region
@@ -220,11 +359,24 @@ Every cover point below must be reached, or the run fails.
        commit switches the default action. A commit keeps its tree's current
        region. A commit is refused while its region drains. An update reuses
        a drained region.
+   * - Network
+     - A commit is refused by a row in assembly, on the bus, waiting in its
+       slot, with its report on the way back, with its report in the head's
+       count pipeline, and by a discarded row not yet released. A row
+       accepted in the commit cycle refuses the commit. A commit is accepted
+       in the cycle after the B response of its region's burst. A row is sent
+       in the cycle its memory's credit comes back. A partial-strobe row
+       releases its region. A bounds write is refused for an address
+       handshake in its own cycle and for a row on the bus, and is accepted
+       while a row of the other region is in flight. A write is held on a
+       RETIRING region and released in the cycle its region turns FREE. A
+       scrub read and a write-back each take their turn after ``TURN`` image
+       writes, and a write-back is dropped after an image row on its row.
 
 Results
 -------
 
-Both models pass with the rules as decided. The figures are from
+All three models pass with the rules as decided. The figures are from
 ``make -C model`` with four threads. The time depends on the load of the
 machine and is given for a quiet one and a busy one.
 
@@ -239,10 +391,14 @@ machine and is given for a quiet one and a busy one.
      - 10,423,872
      - 69,060,064
      - 40 s to 94 s
-   * - Pipeline
+   * - Commit pipeline
      - 767,104
      - 23,537,536
      - 40 s to 80 s
+   * - Network
+     - 33,280
+     - 1,066,720
+     - 9 s
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -277,8 +433,8 @@ shown, so a model that loses the power to find it fails the run.
    * - Old region stays ACTIVE until the root (``messages-no-retiring``,
        ``pipeline-no-retiring``)
      - After a commit that replaces a tree's region, an image write to the
-       old region is refused (in T + 1 in the pipeline model), although the
-       committed version no longer names it.
+       old region is refused (in T + 1 in the commit pipeline model),
+       although the committed version no longer names it.
      - The old region is RETIRING from the commit point, and writes to it are
        held.
    * - Old region drains from the commit point (``messages-drain-at-commit``,
@@ -286,12 +442,12 @@ shown, so a model that loses the power to find it fails the run.
      - The region retired at the commit point starts to drain at once. In
        the message model no key past the root holds it, so it is freed while
        a key accepted before the commit point has yet to sample it. In the
-       pipeline model the key accepted in T - 1 samples it in T + 1 and finds
-       it DRAINING. There the drain still waits for that key, because D = 2
-       and the key at the root is counted. With the root moved to stage 3
-       and the check on sampled regions switched off, the drain completes in
-       T + 1 and a row lands in the region in T + 3 while the key accepted in
-       T - 1 reads it.
+       commit pipeline model the key accepted in T - 1 samples it in T + 1
+       and finds it DRAINING. There the drain still waits for that key,
+       because D = 2 and the key at the root is counted. With the root moved
+       to stage 3 and the check on sampled regions switched off, the drain
+       completes in T + 1 and a row lands in the region in T + 3 while the
+       key accepted in T - 1 reads it.
      - The region turns DRAINING at T + D and records the new epoch.
    * - Pending count from the register only (``pipeline-pending-registered``)
      - A descriptor for region 0 is written. In T an image address for
@@ -303,34 +459,89 @@ shown, so a model that loses the power to find it fails the run.
      - A key accepted in cycle 0 samples in cycle 2 a default action written
        in cycle 1.
      - The default action is staged and installed by the next commit.
+   * - Pending count from the register only (``network-pending-registered``)
+     - A descriptor for region 0 is written in cycle 0. In cycle 1 an image
+       address for region 0 is accepted in the cycle of the commit, which
+       sees no pending row and makes region 0 ACTIVE. The last beat comes in
+       cycle 2, the head sends the row in cycle 3, and the row is written in
+       cycle 7, the first cycle its slot can, into the ACTIVE region.
+     - The pending count includes an address handshake of the current cycle.
+   * - Old region stays ACTIVE until the root (``network-no-retiring``)
+     - As in the commit pipeline model, with rows in the network. A write to
+       the region that a commit has just replaced is refused in T + 1.
+     - The old region is RETIRING from the commit point, and writes to it are
+       held.
+   * - Commit ignores rows sent by the head (``network-bus-uncounted``)
+     - A row of region 0 is accepted in cycle 0 and sent in cycle 2, so it is
+       in the head register in cycle 3. A descriptor for region 0 is written
+       in cycle 4. In cycle 5 the row is at the slot input, the commit counts
+       no row and makes region 0 ACTIVE, and the row is written in cycle 6
+       into the ACTIVE region.
+     - A row counts as pending from its address handshake until its landed
+       report is in the head's count register.
+   * - B offered when the report reaches the head (``network-b-at-report``)
+     - A row of region 0 is accepted in cycle 0 and written in cycle 6. Its
+       report is in the head in cycle 9, where B is offered and taken. A
+       descriptor is written in the same cycle, and a commit naming region 0
+       in cycle 10 finds the report still in the count register and is
+       refused, although the host waited for B.
+     - B is offered only once the burst count, from which the region's
+       pending view is also derived, reads zero.
+   * - Discarded row releases nothing (``network-discard-silent``)
+     - A row of region 0 is accepted in cycle 0 and its last beat in cycle 1
+       has a partial strobe. The row is discarded, nothing is sent, and its
+       burst and region counts stay at one. Its B never comes, and every
+       commit and bounds write naming region 0 is refused until reset.
+     - A discarded row is counted as a landed report would be.
+   * - Bounds check from the register only (``network-bounds-registered``)
+     - A bounds write for region 0 and an image address for region 0 are
+       taken in cycle 0. The bounds write sees no pending row and moves the
+       bounds. The row, checked against the old bounds, is written in cycle 6
+       outside the new ones, where another region can own the rows.
+     - A bounds write counts an address handshake of its own cycle, and rows
+       in the network, as pending.
+   * - Image entry always first (``network-no-turn``)
+     - A scrub command reaches the slot in cycle 5. Image rows of the two
+       regions are written in the free cycles 6, 13 and 20, one every credit
+       loop, and no other cycle is free. The scrub entry is passed over a
+       third time in cycle 20, and an image stream can hold it for good.
+     - After ``TURN`` image writes while the scrub entry waits, the scrub
+       entry takes the next free cycle.
+   * - Write-back never dropped (``network-no-drop``)
+     - A scrub read in cycle 5 finds a corrected error. An image row to the
+       same row is written in cycle 6, and the write-back in cycle 7 puts the
+       old row back over it.
+     - A write-back is dropped if an image row was written to its row after
+       the scrub read.
 
-The pipeline model also showed how wide the epoch must be. With the last read
-moved to stage 5 and the epoch left at two bits (``pipeline-last-five``), the
-order check fails. A key samples epoch 0 in cycle 2, commits at cycles 1 and 3
-reach the root in cycles 3 and 5, and a key sampling epoch 2 in cycle 5 meets
-the first key still at stage 5. Two bits cannot order epochs two apart.
-Commits reach the root at most every D cycles, so keys between the root and
-the last read differ by at most (last read stage - root stage) / D epochs,
-rounded up. The epoch range must exceed twice that. The design's 32 stages and D = 2 give 16, well inside
-the 8-bit epoch. The model keeps the last read at stage 4, where two bits are
-enough.
+The commit pipeline model also showed how wide the epoch must be. With the last
+read moved to stage 5 and the epoch left at two bits (``pipeline-last-five``),
+the order check fails. A key samples epoch 0 in cycle 2, commits at cycles 1
+and 3 reach the root in cycles 3 and 5, and a key sampling epoch 2 in cycle 5
+meets the first key still at stage 5. Two bits cannot order epochs two apart.
+Commits reach the root at most every D cycles, so keys between the root and the
+last read differ by at most (last read stage - root stage) / D epochs, rounded
+up. The epoch range must exceed twice that. The design's 32 stages and D = 2
+give 16, well inside the 8-bit epoch. The model keeps the last read at stage 4,
+where two bits are enough.
 
 Two runs were made by hand with the model edited and are not repeated by the
 Makefile: the root at stage 3 in the drain row above, and the following one.
-With the hold removed for every write but the descriptor write, no property
-of the pipeline model failed (1,006,848 states). The only error reported was
-the cover point for a descriptor write right after the hold, which that run
+With the hold removed for every write but the descriptor write, no property of
+the commit pipeline model failed (1,006,848 states). The only error reported
+was the cover point for a descriptor write right after the hold, which that run
 forbids. Because D = 2, the apply is made in T + 1, and it reads the spill
-shadow bits and the staged default action before a write
-in that same cycle can change them. Only the descriptor write needs the hold,
-since the select bit that picks its bank flips at the end of T + 1. The hold
-is kept for every write, which is one rule and stays correct for any D.
+shadow bits and the staged default action before a write in that same cycle can
+change them. Only the descriptor write needs the hold, since the select bit
+that picks its bank flips at the end of T + 1. The hold is kept for every
+write, which is one rule and stays correct for any D.
 
 Directed cases
 ~~~~~~~~~~~~~~
 
-Every counterexample above is also a directed case in the update engine's unit
-bench (``dv/unit/update/test_update_races.py``), run by
+Every counterexample of the message and commit pipeline models is also a
+directed case in the update engine's unit bench
+(``dv/unit/update/test_update_races.py``), run by
 ``make test-update_races_small`` and ``make test-update_races_wide``. Each
 case drives the collision in the cycle that the counterexample needs and fails
 if the collision did not happen there. Where the design's own latencies decide
@@ -420,6 +631,64 @@ as far as it reaches ``sk_update``, and otherwise by the top-level test named.
      - None for the collision. ``top_last_free_region`` and
        ``top_image_commit_race`` release held writes without a commit.
 
+The network model's counterexamples are driven by top-level tests and by the
+head and slot bench (``dv/unit/mnt``, run by ``make test-mnt_small`` and
+``make test-mnt_two``). The bench checks the credit, slot order, write-back
+drop and status timing against its own model of the slot in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Test
+     - Collision driven
+     - Outcome required
+   * - ``network-discard-silent``
+     - ``top_partial_strobe``
+     - A partial strobe in the middle and on the last row of a multi-row
+       burst at full load.
+     - SLVERR after the written rows have landed, the region's pending count
+       back at zero, a following commit naming the region accepted, and keys
+       after it seeing the written rows.
+   * - ``network-b-at-report``
+     - ``top_commit_after_b``
+     - A COMMIT whose handshake is in the cycle after the B handshake, for
+       bursts to one memory and to several memories of the region, at full
+       load.
+     - Every commit accepted.
+   * - ``network-no-retiring``
+     - ``top_retired_region_write``
+     - The next update's address to the retired region in the cycle after
+       the commit's B.
+     - Held until the region drains, then accepted and written.
+   * - ``network-bounds-registered``
+     - ``top_bounds_image_race``
+     - A bounds write checked in the cycle of an image address handshake to
+       the same region.
+     - The bounds write refused, and no row written outside the region's
+       bounds.
+   * - ``network-no-turn``
+     - ``top_scrub_turn``, ``scrub_turn`` in ``mnt_small`` and ``mnt_two``
+     - A corrected row in a memory under a long image stream to that memory
+       at full load.
+     - The write-back lands within 16 free cycles, and the image rate is at
+       least 15 rows in 16 free cycles.
+   * - ``network-no-drop``
+     - ``top_scrub_rewrite_race``, ``write_back_race`` in ``mnt_small`` and
+       ``mnt_two``
+     - An image row written to a row between its scrub read and the
+       write-back.
+     - The write-back dropped and the image row kept.
+   * - ``network-pending-registered``
+     - ``top_image_commit_race``
+     - An image burst and a COMMIT naming its region in the same cycle.
+     - The commit refused with ROWS_PENDING, and the row written.
+   * - ``network-bus-uncounted``
+     - None yet
+     - A commit decided between a burst's last beat and its B.
+       ``top_commit_refusals`` commits only during the W beats.
+     - The commit refused with ROWS_PENDING.
+
 Cases
 ~~~~~
 
@@ -438,7 +707,8 @@ Cases
    * - A second update to the same tree with two regions
      - The image write to the retired region is held until it drains and then
        accepted. A commit naming it before then is refused (REGION_BUSY), and
-       the next one succeeds. Both models reach the reuse of a drained region.
+       the next one succeeds. The message and commit pipeline models reach
+       the reuse of a drained region.
    * - The default action switched by a commit
      - The staged default action is installed with the rest of the version at
        T + D and sampled with the key at the root.
@@ -492,6 +762,35 @@ These rules were settled while writing the models.
 #. The default action is staged and installed only by an accepted commit of
    its profile, whatever the commit's mask.
 
+These rules were settled while writing the network model.
+
+#. A row is pending for its region and its burst from its address handshake
+   in cycle a until the end of cycle w + 4, in which its landed report is in
+   the head's count register. Commits and bounds writes read that view, so a
+   row in assembly, on the bus, in its slot or with its report on the way
+   back keeps them refused.
+#. B is offered in the first cycle in which the burst count reads zero, at
+   w + 5 at the earliest. Offering it when the report reaches the head (w + 3)
+   lets a commit in the next cycle be refused. A hand run with B offered in
+   w + 4, while the last report is in the count register, passed (32,596
+   states), because a host commits at least one cycle after it takes B. The
+   design keeps the rule above, which leaves that cycle as margin.
+#. The model counts a discarded row in the cycle after its last beat, through
+   the same subtraction as landed reports. The design releases it one cycle
+   earlier, in the cycle of its last beat, which is equally safe because the
+   row writes nothing.
+#. A bounds write reads the same pending view as a commit, including an
+   address handshake of its own cycle.
+#. The image credit of a memory is usable again in w + 3, so the next row
+   reaches the slot in w + 7 and a memory with one free cycle in eight takes
+   one row in each of them.
+#. In a free cycle the image entry goes first. A waiting scrub entry takes the
+   free cycle after it has been passed over by 15 image writes, and the count
+   restarts when the entry is served or empty. A read that finds a corrected
+   error starts a new count for its write-back.
+#. A write-back is dropped if an image row was written to its row in any
+   cycle after the scrub read.
+
 Running
 -------
 
@@ -501,14 +800,14 @@ Running
    * - Target
      - Action
    * - ``all`` (default)
-     - ``check`` and ``variants``, three to five minutes with four threads.
+     - ``check`` and ``variants``, about seven minutes with four threads.
    * - ``check``
-     - Both models with the rules as decided.
+     - The three models with the rules as decided.
    * - ``variants``
      - Each relaxed rule, expecting its counterexample.
    * - ``clean``
      - Removes ``build/model/``.
 
 ``THREADS``, ``TIMEOUT`` (seconds), ``MODEL_BUILD``, ``RUMUR`` and ``CC`` can
-be set on the command line. The verifier's output for every run, with the trace of any error, is
-left in ``build/model/<target>.log``.
+be set on the command line. The verifier's output for every run, with the trace
+of any error, is left in ``build/model/<target>.log``.

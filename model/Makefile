@@ -6,7 +6,7 @@ THREADS ?= 4
 TIMEOUT ?= 300
 RUMUR_FLAGS = --deadlock-detection stuck --colour off
 
-MODELS = commit_messages commit_pipeline
+MODELS = commit_messages commit_pipeline mnt_pipeline
 
 # each rule relaxed on its own must give its counterexample:
 # model, constant, relaxed value, expected error
@@ -20,7 +20,15 @@ VARIANTS = \
   pipeline-no-retiring \
   pipeline-drain-at-commit \
   pipeline-default-direct \
-  pipeline-last-five
+  pipeline-last-five \
+  network-pending-registered \
+  network-no-retiring \
+  network-bus-uncounted \
+  network-b-at-report \
+  network-discard-silent \
+  network-bounds-registered \
+  network-no-turn \
+  network-no-drop
 
 messages-no-hold = commit_messages HOLD_CONTROL false \
   write refused to a region that is not committed
@@ -40,6 +48,22 @@ pipeline-default-direct = commit_pipeline DEFAULT_STAGED false \
   key sees a version other than the one current at its acceptance
 pipeline-last-five = commit_pipeline LAST 5 \
   key sees an older version than a key accepted before it
+network-pending-registered = mnt_pipeline PENDING_SAME_CYCLE false \
+  row lands in a region that is not free
+network-no-retiring = mnt_pipeline RETIRING_STATE false \
+  write refused to a region that is not committed
+network-bus-uncounted = mnt_pipeline COMMIT_COUNTS_SENT false \
+  row lands in a region that is not free
+network-b-at-report = mnt_pipeline B_AFTER_COUNT false \
+  commit refused for rows of a burst already answered
+network-discard-silent = mnt_pipeline DISCARD_RELEASES false \
+  region counts a row that is no longer in flight
+network-bounds-registered = mnt_pipeline BOUNDS_SAME_CYCLE false \
+  row lands outside the bounds it was accepted for
+network-no-turn = mnt_pipeline SCRUB_TURN false \
+  scrub entry passed over after its turn
+network-no-drop = mnt_pipeline WRITE_BACK_DROP false \
+  scrub write-back overwrites a newer image row
 
 .PHONY: all check variants tools clean $(MODELS) $(VARIANTS)
 
