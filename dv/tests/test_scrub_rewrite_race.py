@@ -1,15 +1,20 @@
 from collections import Counter
-from dataclasses import dataclass, field
 
-import cocotb
 import pyuvm
-from cocotb.triggers import FallingEdge
 from skmodel import regs, rulegen
 from skmodel.builder import build_tree, image_address
-from skmodel.fields import TARGET_ACTION, TARGET_BEATS, TARGET_LEAF, row_bytes
-from skmodel.geometry import MEMORY_ID_ACTION, MEMORY_ID_LEAF0, memory_id
+from skmodel.fields import ACTION_WORDS_PER_ROW, TARGET_ACTION, row_bytes
+from skmodel.geometry import MEMORY_ID_ACTION, even_bounds
 from skmodel.walker import walk
-from update_helpers import Pool, check_every_latency
+from update_helpers import (
+    NetworkMonitor,
+    Pool,
+    StreamWriter,
+    check_every_latency,
+    tree_hit_keys,
+    wait_until,
+    write_rows,
+)
 
 from env.axi_agents import OKAY
 from env.base_test import SkBaseTest
@@ -20,228 +25,155 @@ LIVE_SET = "acl-small-401"
 NEW_SET = "fw-small-402"
 ACTION_WORD_BITS = 36
 BIT = 9
+# the scrubber reaches the raced row in the first rounds
+FIRST_ROWS = 6
+STREAM_ROWS = 48
+BURST_ROWS = 4
 FIND_LIMIT = 20_000
 AFTER_COMMIT = 2_500
-# a rewrite that was not dropped would be granted well within this many cycles
-REWRITE_WINDOW = 200
-# cycles for a scrub round in progress to end after the enable clears
-SCRUB_STOP = 64
-TREE_MEMS = 16
-ROW_BITS = 16
-
-
-def request_fields(handle):
-    """(valid, write, row) of a maintenance request; the data is left out."""
-    text = str(handle.value)
-    return text[0] == "1", text[1] == "1", int(text[2 : 2 + ROW_BITS].replace("X", "0"), 2)
-
-
-def ready(handle):
-    return str(handle.value)[0] == "1"
-
-
-@dataclass
-class PortWatch:
-    """Grants on one row of one memory's maintenance port, split into the
-    scrubber's and the image path's by the scrubber's own request and grant."""
-
-    row: int
-    events: list = field(default_factory=list)
-    release_after_reads: int = 0
-    release: object = None
-    done: bool = False
-
-    def kinds(self):
-        return [kind for _, kind in self.events]
-
-    def first(self, kind, after=-1):
-        return next((cycle for cycle, name in self.events if name == kind and cycle > after), None)
-
-
-async def watch_port(dut, ports, watch):
-    port, port_rsp, scrub, scrub_rsp = ports
-    while not watch.done:
-        await FallingEdge(dut.clk)
-        cycle = cycle_now()
-        scrub_valid, scrub_write, scrub_row = request_fields(scrub)
-        scrub_grant = scrub_valid and ready(scrub_rsp)
-        valid, write, row = request_fields(port)
-        if scrub_grant and scrub_row == watch.row:
-            watch.events.append((cycle, "scrub_write" if scrub_write else "scrub_read"))
-            reads = watch.kinds().count("scrub_read")
-            if not scrub_write and watch.release and reads == watch.release_after_reads:
-                watch.release()
-        elif valid and write and row == watch.row and ready(port_rsp):
-            watch.events.append((cycle, "image_write"))
-
-
-class LastBeatHold:
-    """Holds the last W beat of the next image burst until released; the
-    earlier beats of the row go out as the port takes them."""
-
-    def __init__(self, dut, master, beats):
-        self.dut = dut
-        self.channel = master.write_if.w_channel
-        self.beats = beats
-        self.released_cycle = None
-        self.channel.pause = beats == 1
-
-    async def hold(self):
-        sent = 0
-        while sent < self.beats - 1:
-            await FallingEdge(self.dut.clk)
-            if self.dut.s_img_wvalid.value == 1 and self.dut.s_img_wready.value == 1:
-                sent += 1
-        self.channel.pause = True
-
-    def release(self):
-        self.released_cycle = cycle_now()
-        self.channel.pause = False
-
-
-def hottest(counts, accept):
-    candidates = [(count, item) for item, count in counts.items() if accept(item)]
-    return max(candidates)[1] if candidates else None
 
 
 @pyuvm.test()
 class ScrubRewriteRace(SkBaseTest):
-    """A row of a FREE region holds a single-bit error that the scrubber finds, and an
-    image row lands on it between the rewrite's read and its write. The rewrite must
-    be dropped and the image row must stay."""
+    """A row of the action memory in a FREE region holds a single-bit error that the
+    scrubber finds while an image stream keeps the write-back waiting. The image row
+    for that row lands after the scrub read and before the write-back's turn, so the
+    write-back must be dropped and the image row must stay."""
 
     async def body(self):
         control = Control(self.env)
         await self.wait_init()
         geometry = self.reference.geometry
-        leaf_size = geometry.leaf_size
         rules = self.parameters["RULES"]
-        bounds = [control.region_bounds(0, region, 2) for region in (0, 1)]
-        for region in (0, 1):
-            await control.set_bounds(0, region, bounds[region])
+        live_bounds = even_bounds(geometry, 0, 1, 2)
+        shadow_bounds = even_bounds(geometry, 0, 0, 2)
+        await control.set_bounds(0, 0, live_bounds)
+        await control.set_bounds(0, 1, shadow_bounds)
         live = rulegen.generate(LIVE_SET, id_space=rules)
-        fresh = rulegen.generate(NEW_SET, id_space=rules)
-        image = await control.load_tree(live, 0, 0, bounds[0])
+        image = await control.load_tree(live, 0, 0, live_bounds)
         await control.arm(0, 0, image.descriptor)
         await control.commit_ok(0, 0b1)
 
-        # the new tree, and its hottest split, leaf and action rows
-        new_image = build_tree(fresh, leaf_size, geometry, bounds[1], region=1, pipeline=0)
+        # the new tree and its hottest action row among the first rows
+        fresh = rulegen.generate(NEW_SET, id_space=rules)
+        new_image = build_tree(fresh, geometry.leaf_size, geometry, shadow_bounds, region=1, pipeline=0)
+        first = shadow_bounds.range(TARGET_ACTION)[0]
         keys = rulegen.hit_keys(fresh, 600, self.seed)
-        reads = Counter()
-        actions = Counter()
+        rows = Counter()
         paths = []
         for key in keys:
             walked = walk(new_image, key, strict=False)
-            path = set(walked.reads)
-            reads.update(path)
-            if walked.hit:
-                memory, row, word = walked.action_read(geometry)
-                actions[(row, word)] += 1
-                path.add((memory, row))
-            paths.append(path)
-        split = hottest(reads, lambda item: memory_id(0, 2) <= item[0] <= memory_id(0, 7))
-        leaf = hottest(reads, lambda item: item[0] >= memory_id(0, MEMORY_ID_LEAF0))
-        action = hottest(actions, lambda item: True)
-        assert split and leaf and action, "the new image has no split, leaf or action on a key path"
-        column = leaf[0] - memory_id(0, MEMORY_ID_LEAF0)
-        races = [
-            (split[0], split[1], (split[0] & 0xF, split[1]), BIT),
-            (leaf[0], leaf[1], (TARGET_LEAF, leaf[1] * leaf_size + column), BIT),
-            (MEMORY_ID_ACTION, action[0], (TARGET_ACTION, action[0]), ACTION_WORD_BITS * action[1]),
-        ]
-        await control.write_image(new_image)
+            action = walked.action_read(geometry) if walked.hit else None
+            paths.append(action[1] if action else None)
+            if action and action[1] < first + FIRST_ROWS:
+                rows[action[1]] += 1
+        assert rows, "no key reads one of the first action rows of the new image"
+        row = rows.most_common(1)[0][0]
+        word = next(
+            word % ACTION_WORDS_PER_ROW
+            for word in new_image.actions
+            if word // ACTION_WORDS_PER_ROW == row
+        )
 
-        pool = Pool(self.rng, rulegen.hit_keys(live, 300, self.seed + 1))
+        pool = Pool(
+            self.rng,
+            tree_hit_keys(self.reference, rulegen.hit_keys(live, 400, self.seed + 1), cycle_now()),
+        )
+        assert len(pool.keys) > 100, "too few live keys win a tree rule"
+        monitor = NetworkMonitor(self.dut, [MEMORY_ID_ACTION]).start()
         traffic = self.start_traffic(pool.draw)
 
-        # a zero row with one flipped bit, then the image row, whose last beat is held
-        # until the scrubber's rewrite has read the row, so it lands before the rewrite
-        for memory, row, item, bit in races:
-            target, image_row = item
-            beats = TARGET_BEATS[target]
-            address = image_address(target, 0, 1, image_row)
-            await control.write(regs.SCRUB_CONTROL, 0)
-            await wait_cycles(self.dut, SCRUB_STOP)
-            watch = PortWatch(row)
-            watcher = cocotb.start_soon(watch_port(self.dut, self.ports(memory), watch))
-            await control.write(regs.INJECT_POS, bit)
-            await control.write(regs.INJECT, memory | 1 << 31)
-            resp = await self.env.image.write(address, row_bytes(0, beats))
-            assert resp == OKAY, f"zero row at {address:#012x} answered {resp}"
-            assert not await control.read(regs.INJECT) >> 31, "injection still armed"
-
-            hold = LastBeatHold(self.dut, self.env.image.master, beats)
-            watch.release = hold.release
-            watch.release_after_reads = 2
-            cocotb.start_soon(hold.hold())
-            data = row_bytes(new_image.memory[item], beats)
-            write = cocotb.start_soon(self.env.image.write(address, data))
-            await control.write(regs.SCRUB_CONTROL, 1 | 1 << 16)
-            start = cycle_now()
-            while not write.done():
-                assert cycle_now() - start < FIND_LIMIT, (
-                    f"memory {memory:#x} row {row}: image row not released, port {watch.events}"
-                )
-                await wait_cycles(self.dut, 16)
-            resp = write.result()
-            assert resp == OKAY, f"image row at {address:#012x} answered {resp}"
-            await wait_cycles(self.dut, REWRITE_WINDOW)
-            watch.done = True
-            await watcher
-            self.check_race(memory, row, watch, hold)
-            last = await control.read(regs.CORR_LAST)
-            assert last >> 31 and (last >> 16 & 0x7F, last & 0xFFFF) == (memory, row), (
-                f"CORR_LAST {last:#x} does not name memory {memory:#x} row {row}"
-            )
-
-        # commit and classify against the new rules
+        # every row but the raced one, then a zero row with one flipped bit in its place
         await control.write(regs.SCRUB_CONTROL, 0)
+        others = [item for item in new_image.memory if item != (TARGET_ACTION, row)]
+        await write_rows(self.env, new_image, others)
+        await control.write(regs.INJECT_POS, ACTION_WORD_BITS * word + BIT)
+        await control.write(regs.INJECT, MEMORY_ID_ACTION | 1 << 31)
+        address = image_address(TARGET_ACTION, 0, 1, row)
+        resp = await self.env.image.write(address, row_bytes(0, 1))
+        assert resp == OKAY, f"zero row at {address:#012x} answered {resp}"
+        assert not await control.read(regs.INJECT) >> 31, "injection still armed"
+
+        # the image rows of the action memory stream again while the scrubber runs
+        stream_rows = [
+            candidate for candidate in range(first, first + STREAM_ROWS) if candidate != row
+        ]
+        stream = StreamWriter(self.env)
+        stream.refill = lambda: [
+            (
+                image_address(TARGET_ACTION, 0, 1, stream_rows[index]),
+                b"".join(
+                    row_bytes(new_image.memory.get((TARGET_ACTION, item), 0), 1)
+                    for item in stream_rows[index : index + BURST_ROWS]
+                ),
+            )
+            for index in range(0, len(stream_rows) - BURST_ROWS + 1, BURST_ROWS)
+            if stream_rows[index + BURST_ROWS - 1] - stream_rows[index] == BURST_ROWS - 1
+        ]
+        stream.start()
+        await wait_cycles(self.dut, 100)
+        start = cycle_now()
+        await control.write(regs.SCRUB_CONTROL, 1 | 1 << 16)
+
+        def read_sent():
+            return [command for command in monitor.scrubs(MEMORY_ID_ACTION, start) if command.row == row]
+
+        await wait_until(self.dut, read_sent, FIND_LIMIT, f"row {row} never sent to the scrubber")
+        sent = read_sent()[0].cycle
+        await wait_until(
+            self.dut,
+            lambda: monitor.reports(MEMORY_ID_ACTION, "corrected", sent),
+            FIND_LIMIT,
+            f"the scrub read of row {row} found no error",
+        )
+        found = monitor.reports(MEMORY_ID_ACTION, "corrected", sent)[0]
+
+        # the image row jumps the queue while the write-back waits for its turn
+        stream.urgent.append((address, row_bytes(new_image.memory[(TARGET_ACTION, row)], 1)))
+        await wait_until(
+            self.dut,
+            lambda: monitor.reports(MEMORY_ID_ACTION, "freed", found),
+            FIND_LIMIT,
+            "the corrected row's scrub entry was never freed",
+        )
+        freed = monitor.reports(MEMORY_ID_ACTION, "freed", found)[0]
+        await wait_cycles(self.dut, 200)
+        await control.write(regs.SCRUB_CONTROL, 0)
+        responses = await stream.stop()
+        assert all(resp == OKAY for _, resp in responses), "stream burst refused"
+
+        image_sent = [command.cycle for command in monitor.images(MEMORY_ID_ACTION, found) if command.row == row]
+        assert image_sent, f"the image row {row} never reached the bus"
+        landed = monitor.reports(MEMORY_ID_ACTION, "landed", image_sent[0])[0]
+        self.logger.info(
+            f"row {row}: scrub read sent in cycle {sent}, error reported {found}, image row "
+            f"sent {image_sent[0]} and landed {landed}, scrub entry freed {freed}"
+        )
+        assert landed <= freed, (
+            f"the write-back's turn (freed in cycle {freed}) came before the image row "
+            f"landed (cycle {landed}), so the race was not reached"
+        )
+
+        # commit; a write-back that was not dropped would leave a zero action row
         self.reference.image_written(new_image)
         await control.arm(0, 0, new_image.descriptor)
-        await control.commit_ok(0, 0b1)
-        marked = {(memory, row) for memory, row, _, _ in races}
-        racing = [key for key, path in zip(keys, paths) if path & marked]
-        assert racing, "no key reads a raced row"
+        record = await control.commit_ok(0, 0b1)
+        racing = [key for key, action_row in zip(keys, paths) if action_row == row]
+        assert racing, "no key reads the raced row"
         pool.keys = racing
-        first = cycle_now()
         await wait_cycles(self.dut, AFTER_COMMIT)
         await traffic.stop()
+        await monitor.stop()
         await self.drain()
 
         scoreboard = self.env.scoreboard
         check_every_latency(scoreboard)
-        after = sum(1 for accept in scoreboard.accepted if accept.cycle > first + 40)
+        after = sum(1 for accept in scoreboard.accepted if accept.cycle > record.b_cycle + 40)
         assert after > 0, "no key checked against the new rules"
-        assert await control.counter(regs.COUNT_CORRECTED) >= len(races)
+        last = await control.read(regs.CORR_LAST)
+        assert last >> 31 and (last >> 16 & 0x7F, last & 0xFFFF) == (MEMORY_ID_ACTION, row), (
+            f"CORR_LAST {last:#x} does not name action row {row}"
+        )
+        assert await control.counter(regs.COUNT_CORRECTED) >= 1
         assert await control.counter(regs.COUNT_UNCORRECTABLE) == 0
         assert await control.read(regs.UE_LOG_STATUS) == 0, "UE_LOG holds entries"
-
-    def ports(self, memory):
-        top = self.dut.u_dut
-        if memory == MEMORY_ID_ACTION:
-            return (top.action_mnt_req, top.action_mnt_rsp, top.scrub_action_req,
-                    top.scrub_action_rsp)
-        pipeline, local = divmod(memory, TREE_MEMS)
-        return (top.tree_mnt_req[pipeline][local], top.tree_mnt_rsp[pipeline][local],
-                top.scrub_req[pipeline][local], top.scrub_rsp[pipeline][local])
-
-    def check_race(self, memory, row, watch, hold):
-        """The zero row, the scrubber's read that finds its error and the rewrite's
-        read, then the image row, and never the rewrite."""
-        events = watch.events
-        where = f"memory {memory:#x} row {row}, port {events}"
-        assert watch.kinds()[:4] == ["image_write", "scrub_read", "scrub_read", "image_write"], (
-            f"unexpected order on {where}"
-        )
-        rewrite_read = events[2][0]
-        landed = events[3][0]
-        assert hold.released_cycle == rewrite_read, (
-            f"last beat released in cycle {hold.released_cycle}, rewrite read in {rewrite_read}"
-        )
-        assert "scrub_write" not in watch.kinds(), f"rewrite not dropped on {where}"
-        self.logger.info(
-            f"memory {memory:#x} row {row}: error found in cycle {events[1][0]}, rewrite read "
-            f"in {rewrite_read}, image row landed in {landed}, no rewrite up to "
-            f"{landed + REWRITE_WINDOW}"
-        )

@@ -188,3 +188,294 @@ async def write_run(env, image, run):
     address = image_address(target, image.pipeline, image.region, first)
     resp = await env.image.write(address, data)
     assert resp == OKAY, f"image burst at {address:#012x} answered {resp}"
+
+
+# maintenance network nets of the top
+
+from dataclasses import dataclass, field  # noqa: E402
+
+from cocotb.triggers import RisingEdge  # noqa: E402
+from skmodel.geometry import MEMORY_ID_ACTION  # noqa: E402
+from skmodel.walker import walk  # noqa: E402
+
+MEM_ID_BITS = 7
+MNT_ROW_BITS = 16
+INJ_POS_BITS = 10
+# a slot event in cycle e shows on the status nets in cycle e + 2
+STATUS_DELAY = 2
+# one free cycle in every eight at full admitted load
+FREE_PERIOD = 8
+SCRUB_TURN = 15
+
+
+@dataclass
+class MntCommand:
+    cycle: int
+    scrub: bool
+    memory: int
+    row: int
+    inj: bool = False
+    two: bool = False
+    pos1: int = 0
+    pos0: int = 0
+
+
+@dataclass
+class MntStatus:
+    cycle: int
+    memory: int
+    landed: bool
+    corrected: bool
+    uncorrectable: bool
+    freed: bool
+
+
+def bits(text, start, width):
+    return int(text[start : start + width].replace("X", "0").replace("Z", "0"), 2)
+
+
+def decode_command(cycle, text):
+    """The header of a mnt_cmd value, MSB first: valid, scrub, memory, row, marks."""
+    if text[0] != "1":
+        return None
+    position = 2
+    memory = bits(text, position, MEM_ID_BITS)
+    position += MEM_ID_BITS
+    row = bits(text, position, MNT_ROW_BITS)
+    position += MNT_ROW_BITS
+    inj = text[position] == "1"
+    two = text[position + 1] == "1"
+    pos1 = bits(text, position + 2, INJ_POS_BITS)
+    pos0 = bits(text, position + 2 + INJ_POS_BITS, INJ_POS_BITS)
+    return MntCommand(cycle, text[1] == "1", memory, row, inj, two, pos1, pos0)
+
+
+@dataclass
+class NetworkMonitor:
+    """Records the head's bus, the status returns of some memories, the scrub
+    handshakes and the injection handshake of the top, as sampled at each edge."""
+
+    dut: object
+    memories: list
+    commands: list = field(default_factory=list)
+    status: list = field(default_factory=list)
+    scrub_handshakes: list = field(default_factory=list)
+    inj_taken: list = field(default_factory=list)
+    running: bool = True
+    task: object = None
+
+    def start(self):
+        top = self.dut.u_dut
+        self.handles = {memory: top.mnt_status[memory] for memory in self.memories}
+        self.task = cocotb.start_soon(self.run())
+        return self
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+    async def run(self):
+        dut = self.dut
+        top = dut.u_dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value != 1:
+                continue
+            cycle = cycle_now()
+            command = decode_command(cycle, str(top.mnt_cmd.value))
+            if command is not None:
+                self.commands.append(command)
+            for memory, handle in self.handles.items():
+                text = str(handle.value)
+                if "1" in text:
+                    self.status.append(
+                        MntStatus(
+                            cycle, memory, text[0] == "1", text[1] == "1", text[2] == "1",
+                            text[3] == "1",
+                        )
+                    )
+            scrub = str(top.scrub_cmd.value)
+            if scrub[0] == "1" and str(top.scrub_ready.value) == "1":
+                self.scrub_handshakes.append(
+                    (cycle, bits(scrub, 1, MEM_ID_BITS), bits(scrub, 1 + MEM_ID_BITS, MNT_ROW_BITS))
+                )
+            if str(top.inj_taken.value) == "1":
+                self.inj_taken.append(cycle)
+
+    def images(self, memory, first=0, last=None):
+        return [
+            command
+            for command in self.commands
+            if not command.scrub and command.memory == memory and first <= command.cycle
+            and (last is None or command.cycle <= last)
+        ]
+
+    def scrubs(self, memory, first=0, last=None):
+        return [
+            command
+            for command in self.commands
+            if command.scrub and command.memory == memory and first <= command.cycle
+            and (last is None or command.cycle <= last)
+        ]
+
+    def reports(self, memory, kind, first=0, last=None):
+        """Cycles of one kind of status report of a memory."""
+        return [
+            report.cycle
+            for report in self.status
+            if report.memory == memory and getattr(report, kind) and first <= report.cycle
+            and (last is None or report.cycle <= last)
+        ]
+
+
+def memory_readers(image, keys, geometry):
+    """Memory IDs that every key's walk of the image reads, the action memory when
+    every key wins a tree rule."""
+    common = None
+    for key in keys:
+        walked = walk(image, key, strict=False)
+        read = {memory for memory, _ in walked.reads}
+        if walked.hit:
+            read.add(MEMORY_ID_ACTION)
+        common = read if common is None else common & read
+    return common or set()
+
+
+def tree_hit_keys(reference, keys, cycle):
+    """Keys whose winner under the version current at ``cycle`` is a tree rule."""
+    chosen = []
+    for key in keys:
+        best = reference.model.search(key, cycle)
+        if best is not None and not best[2]:
+            chosen.append(key)
+    return chosen
+
+
+class StrobeFault:
+    """Clears strobe byte 0 of chosen W beats of the next image bursts; beats are
+    counted from the moment the fault is placed."""
+
+    def __init__(self, master, beats):
+        self.channel = master.write_if.w_channel
+        self.beats = set(beats)
+        self.count = 0
+        self.send = self.channel.send
+        self.channel.send = self.faulty_send
+
+    async def faulty_send(self, beat):
+        if self.count in self.beats:
+            beat.wstrb = int(beat.wstrb) & ~1
+        self.count += 1
+        await self.send(beat)
+
+    def remove(self):
+        self.channel.send = self.send
+
+
+class StreamWriter:
+    """Keeps image bursts going from a queue that the test can refill or jump."""
+
+    def __init__(self, env, outstanding=2):
+        self.env = env
+        self.outstanding = outstanding
+        self.queue = deque()
+        self.urgent = deque()
+        self.responses = []
+        self.running = True
+        self.task = None
+        self.refill = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self.run())
+        return self
+
+    async def run(self):
+        open_writes = deque()
+        while self.running or self.urgent:
+            if not self.queue and not self.urgent and self.refill is not None:
+                self.queue.extend(self.refill())
+            source = self.urgent if self.urgent else self.queue
+            if not source:
+                await wait_cycles(self.env.image.dut, 1)
+                continue
+            address, data = source.popleft()
+            if len(open_writes) >= self.outstanding:
+                await self.retire(open_writes)
+            open_writes.append(
+                (address, cocotb.start_soon(self.env.image.write(address, data)))
+            )
+            while open_writes and open_writes[0][1].done():
+                await self.retire(open_writes)
+        while open_writes:
+            await self.retire(open_writes)
+
+    async def retire(self, open_writes):
+        address, task = open_writes.popleft()
+        self.responses.append((address, await task))
+
+    async def stop(self):
+        self.running = False
+        await self.task
+        return self.responses
+
+
+def row_writes(image, target, rows, data=None):
+    """Single-row image writes of ``rows`` of one target, from the image or ``data``."""
+    beats = TARGET_BEATS[target]
+    writes = []
+    for row in rows:
+        value = image.memory.get((target, row), 0) if data is None else data
+        writes.append((image_address(target, image.pipeline, image.region, row), row_bytes(value, beats)))
+    return writes
+
+
+def interleaved_rows(image, repeat=1):
+    """(target, row) items of an image taken round-robin over its targets, ``repeat``
+    rows of one target at a time."""
+    by_target = {}
+    for target, row in sorted(image.memory):
+        by_target.setdefault(target, []).append((target, row))
+    order = []
+    while any(by_target.values()):
+        for target in sorted(by_target):
+            items = by_target[target]
+            order.extend(items[:repeat])
+            del items[:repeat]
+    return order
+
+
+def single_row_writes(image, items):
+    return [
+        (
+            image_address(target, image.pipeline, image.region, row),
+            row_bytes(image.memory[(target, row)], TARGET_BEATS[target]),
+        )
+        for target, row in items
+    ]
+
+
+def most_at_once(starts, ends):
+    """Largest number of open intervals given their start and end cycles."""
+    events = sorted([(cycle, 1) for cycle in starts] + [(cycle, -1) for cycle in ends])
+    level = peak = 0
+    for _, step in events:
+        level += step
+        peak = max(peak, level)
+    return peak
+
+
+def open_counts(starts, ends, first, last):
+    """Number of intervals [start, end) open in each cycle from ``first`` to ``last``."""
+    steps = [0] * (last - first + 2)
+    for cycle in starts:
+        if cycle <= last:
+            steps[max(cycle, first) - first] += 1
+    for cycle in ends:
+        if cycle <= last:
+            steps[max(cycle, first) - first] -= 1
+    levels = []
+    level = 0
+    for step in steps[:-1]:
+        level += step
+        levels.append(level)
+    return levels
