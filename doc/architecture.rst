@@ -416,6 +416,14 @@ or repair outstanding. ``sk_scrub`` remembers the row it sent to each memory
 and turns the corrected and uncorrectable bits into scrub error reports for
 the log.
 
+A key read's error report leaves its memory one cycle earlier than a scrub
+read's status does, because the status register follows the decode. The tree
+pipelines and the action read therefore register key reports once more on
+the way out, so both kinds reach ``sk_ecc`` three cycles after their read.
+Two reads of one memory are never in the same cycle, so a key report and a
+scrub report of one memory never meet in the log's arbitration, and a repair
+read of a hot row cannot cost a key report.
+
 A corrected error on a key read that the log takes queues a repair in a
 4-deep queue, which drops duplicates and, when full, leaves the row to the
 rounds. A repair is a scrub command for that memory and row and goes ahead of

@@ -283,7 +283,15 @@ module sk_merge
     end
   end
 
-  assign o_report = report_r;
+  // one more register, so the key report leaves with the scrub status latency
+  ecc_report_t report_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) report_out_r <= '0;
+    else report_out_r <= report_r;
+  end
+
+  assign o_report = report_out_r;
 
   // stage 36: select the word and format the result
   action_t ram_action;
@@ -370,7 +378,7 @@ module sk_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stats.valid == (o_push && o_result.hit));
 
   a_report_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> $past(read35_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> $past(read35_r, 2));
 
   a_mnt_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -387,8 +395,12 @@ module sk_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mnt_entry_nxt |-> 32'(i_mnt_cmd.row) < ACTION_DEPTH);
 
+  mnt_status_t slot_status_r;
+
+  always_ff @(posedge i_clk) slot_status_r <= mnt_status;
+
   a_status_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_status == $past(mnt_status));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_status == slot_status_r);
 
   a_winner_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -61,6 +61,7 @@ module sk_tree
   logic        mnt_front_nxt;
   logic        mnt_back_nxt;
   mnt_status_t mnt_status    [TREE_MEMS];
+  ecc_report_t report        [TREE_MEMS];
 
   assign mnt_front_nxt = mnt_entry_r.valid && (mnt_entry_r.mem_id[LOCAL_W-1:0] < LOCAL_BACK);
   assign mnt_back_nxt  = mnt_entry_r.valid && (mnt_entry_r.mem_id[LOCAL_W-1:0] >= LOCAL_BACK);
@@ -152,7 +153,7 @@ module sk_tree
         .o_error       (cut_error[level+1]),
         .i_mnt_cmd     (mnt_front_r),
         .o_mnt_status  (mnt_status[LOCAL]),
-        .o_report      (o_report[LOCAL]),
+        .o_report      (report[LOCAL]),
         .o_init_done   (level_init_done[level])
     );
   end
@@ -188,7 +189,7 @@ module sk_tree
         .o_error       (split_error[level+1]),
         .i_mnt_cmd     ((LOCAL < int'(LOCAL_BACK)) ? mnt_front_r : mnt_back_r),
         .o_mnt_status  (mnt_status[LOCAL]),
-        .o_report      (o_report[LOCAL]),
+        .o_report      (report[LOCAL]),
         .o_init_done   (level_init_done[2+level])
     );
   end
@@ -200,10 +201,10 @@ module sk_tree
   for (genvar column = 0; column < TREE_MEMS - LOCAL_LEAF0; column++) begin : g_leaf_port
     if (column < LEAF_SIZE) begin : g_column
       assign mnt_status[LOCAL_LEAF0+column] = leaf_status[column];
-      assign o_report[LOCAL_LEAF0+column]   = leaf_report[column];
+      assign report[LOCAL_LEAF0+column]     = leaf_report[column];
     end else begin : g_absent
       assign mnt_status[LOCAL_LEAF0+column] = '0;
-      assign o_report[LOCAL_LEAF0+column]   = '0;
+      assign report[LOCAL_LEAF0+column]     = '0;
     end
   end
 
@@ -229,21 +230,32 @@ module sk_tree
 
   assign o_init_done = &level_init_done;
 
-  // status return
+  // status and error reports on the way out
+  // Key reads report a cycle earlier in their memory than scrub reads do, so
+  // their reports take one more register here. A key report and a scrub
+  // report of one memory then never reach the error log in the same cycle.
   mnt_status_t mnt_status_r[TREE_MEMS];
+  ecc_report_t report_r    [TREE_MEMS];
 
   for (genvar local_index = 0; local_index < TREE_MEMS; local_index++) begin : g_status
     if (local_index < LOCAL_END) begin : g_present
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) mnt_status_r[local_index] <= '0;
-        else mnt_status_r[local_index] <= mnt_status[local_index];
+        if (!i_rst_n) begin
+          mnt_status_r[local_index] <= '0;
+          report_r[local_index] <= '0;
+        end else begin
+          mnt_status_r[local_index] <= mnt_status[local_index];
+          report_r[local_index] <= report[local_index];
+        end
       end
     end else begin : g_absent
       assign mnt_status_r[local_index] = '0;
+      assign report_r[local_index] = '0;
     end
   end
 
   assign o_mnt_status = mnt_status_r;
+  assign o_report = report_r;
 
   if (TREE_INDEX < 0 || TREE_INDEX >= TREES || TREES > MAX_TREES) begin : g_index_check
     $error("tree index %0d outside %0d pipelines", TREE_INDEX, TREES);
@@ -309,13 +321,14 @@ module sk_tree
 
   for (genvar local_index = 0; local_index < TREE_MEMS; local_index++) begin : g_status_check
     if (local_index < LOCAL_END) begin : g_present
-      mnt_status_t slot_status;
+      // a sampled copy, because a simulator may read a past value of a wire
+      // driven from another module's register after that register changed
+      mnt_status_t slot_status_r;
 
-      assign slot_status = mnt_status[local_index];
+      always_ff @(posedge i_clk) slot_status_r <= mnt_status[local_index];
 
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_status[local_index] == $past(
-          slot_status
-      ));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_mnt_status[local_index] == slot_status_r);
     end else begin : g_absent
       assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_status[local_index] == '0);
     end

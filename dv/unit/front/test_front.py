@@ -23,7 +23,7 @@ CLOCK_PS = 2354
 MAX_PROFILES = 64
 
 # cycle offsets after the key handshake
-REPORT_DELAY = 36
+REPORT_DELAY = 37
 EVENT_DELAY = 37
 
 # maintenance bus to the action memory's slot and its status back

@@ -96,11 +96,12 @@ class Memory:
 
 
 class MemoryBank:
-    def __init__(self, dut, memories, cmd_delay, status_delay, decoy_ids=()):
+    def __init__(self, dut, memories, cmd_delay, status_delay, report_delay=2, decoy_ids=()):
         self.dut = dut
         self.memories = memories
         self.cmd_delay = cmd_delay
         self.status_delay = status_delay
+        self.report_delay = report_delay
         self.decoy_ids = list(decoy_ids)
         self.rng = None
         self.cycle = 0
@@ -158,7 +159,7 @@ class MemoryBank:
     def key_read(self, index, row):
         memory = self.memories[index]
         assert 0 <= row < memory.depth
-        self.reports.append((self.cycle + 2, index, row, self.cycle))
+        self.reports.append((self.cycle + self.report_delay, index, row, self.cycle))
         data, _ = memory.row(row)
         return data, memory.status(row)
 

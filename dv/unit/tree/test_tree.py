@@ -60,7 +60,11 @@ class TreeBench:
         ]
         # commands to other pipelines and to the action memory pass the tree by
         decoys = [mem_id for mem_id in range(MEM_IDS) if mem_id // TREE_MEMS != self.index]
-        self.bank = MemoryBank(dut, memories, cmd_delay=2, status_delay=2, decoy_ids=decoys)
+        # the pipeline registers key reports once more on the way out, to match
+        # the latency of the scrub status
+        self.bank = MemoryBank(
+            dut, memories, cmd_delay=2, status_delay=2, report_delay=3, decoy_ids=decoys
+        )
         self.bank.rng = self.rng
         self.walks = []
         self.results = {}
