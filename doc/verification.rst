@@ -132,9 +132,21 @@ unit. Names are as registered with make.
      - Random reads and writes against a dictionary, on flops and on tiled
        macro models.
    * - ``ecc_mem_*``
-     - ECC memory
-     - Initialization sweep, error injection, key reads racing maintenance
-       reads and writes, reset.
+     - ECC memory and its maintenance slot
+     - Initialization sweep, commands for this memory and for others, the
+       image and scrub entries in free cycles, the scrub turn after 15 image
+       writes, write-backs and their drop rule, no write-back after an
+       uncorrectable read, one- and two-bit injection, the status register
+       cycle by cycle, reset in traffic.
+   * - ``mnt_small``, ``mnt_two``
+     - Maintenance head with six real slots
+     - Random image rows, scrub commands and injections against a model of
+       the head's credits and bus register, the landed counts per burst, the
+       order of free cycles in each slot, the scrub turn, write-backs and the
+       drop rule, with the data of every row read back by key reads. Every
+       entry full with the head out of credit and the scrubber held, then a
+       drain. Reset with commands on the bus and entries full. The bus and
+       status registers of the tree pipeline are modelled in the bench.
    * - ``fifo_*``
      - ``sk_fifo`` (the uncorrectable-error log)
      - Random traffic against a queue, full rate and back-pressure.
@@ -152,8 +164,9 @@ unit. Names are as registered with make.
        ECC errors, maintenance racing keys.
    * - ``tree_4x8``, ``tree_1x4``
      - Tree pipeline
-     - Walks of random images, rewrites under traffic, a double-bit error on
-       a live path.
+     - Walks of random images loaded through the maintenance bus with its
+       two register stages, commands for other pipelines ignored, rewrites
+       under traffic, a double-bit error on a live path.
    * - ``spill_default``, ``spill_small``, ``spill_odd``
      - Spill bank
      - Random loads, disarms and commits, the commit boundary, two profiles
@@ -162,18 +175,23 @@ unit. Names are as registered with make.
      - Update engine
      - Rows in every memory, refused and unmapped bursts, bounds checks,
        every commit code, image handshakes around a commit, reclaim and held
-       writes, the last free region, scrub requests, reset, random updates.
-       The bench emulates the root and key line and checks that no row lands
-       in a region that a key still holds.
+       writes, the last free region, reset, random updates. The maintenance
+       head's credits, image rows ahead of scrub commands, injection marks on
+       the armed memory only, strobe faults in the middle and at the end of a
+       burst, and commits in the cycle after B. The bench emulates the root,
+       the key line and the slots behind the bus, and checks that no row
+       lands in a region that a key still holds.
    * - ``update_races_small``, ``update_races_wide``, ``update_held_release``
      - Update engine
      - The protocol models' counterexamples as directed cases, each driven
        at the cycle of its collision (see the protocol models document).
    * - ``ecc_unit_small``, ``ecc_unit_wide``
      - Scrubber and error logs
-     - The scrub walk idle and under load, repair of corrected rows,
-       uncorrectable-error logging and overflow, a rewrite dropped after an
-       image row, injection control, reset in traffic.
+     - The scrub walk idle and under load as commands to the head, one
+       scrub credit per memory, repairs of corrected key reads ahead of round
+       reads, the repair queue's full and duplicate rules, uncorrectable-error
+       logging and overflow, injection control, reset in traffic. The bench
+       plays the head and the slots.
    * - ``stats_1024``, ``stats_narrow``, ``stats_flops``, ``stats_full``
      - Statistics
      - Hits at every forwarding distance, random traffic, snapshots under
@@ -277,8 +295,46 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
        every key that reads it, counted and named in ``CORR_LAST`` (1,024
        rules).
    * - ``top_scrub_rewrite_race``
-     - An image row that lands on a row between the rewrite's read of it and
-       the rewrite's write stays, and the rewrite is dropped (1,024 rules).
+     - An image row that lands on a row between the scrub read that finds its
+       error and the write-back stays, and the write-back is dropped (1,024
+       rules).
+   * - ``top_repair_race``
+     - A corrected key read of an action row queues a repair, and an image
+       row to that row lands between the repair's read and its write-back.
+       Keys that read the row afterwards see the image row.
+   * - ``top_partial_strobe``
+     - Bursts at full load with a strobe fault on a middle row and on the
+       last row. B is SLVERR, the region's pending count returns to zero, a
+       commit naming the region is taken, and keys see the written rows and
+       not the discarded ones.
+   * - ``top_commit_after_b``
+     - A commit whose handshake comes in the cycle after the B handshake,
+       for bursts to one memory, to the action memory and across several
+       leaf columns, at full load. Every commit is taken.
+   * - ``top_bounds_image_race``
+     - A bounds write and an image burst to the same region, with address
+       handshakes from three cycles before to three after each other. No row
+       is written outside the bounds that its region holds.
+   * - ``top_scrub_turn``
+     - A row with a single-bit error under a long image stream to its memory
+       at full load. The write-back lands after 15 image rows, and the image
+       rows keep at least 15 of every 16 free cycles.
+   * - ``top_image_rate``
+     - Rows landed per free cycle of a memory that every key reads, at full
+       admitted load, from burst timing and from the landed reports. The test
+       fails below one row per free cycle with scrubbing off and below 15 in
+       16 with scrubbing on.
+   * - ``top_inject_traffic``
+     - Injections into one memory while image rows stream to others (2
+       trees). Only the armed memory's next row takes the flips.
+   * - ``top_network_drain``
+     - Image rows waiting in several slots, W beats held and a scrub command
+       outstanding for every memory at once, then a drain in which every B,
+       row and scrub command completes (1,024 rules, 4-slot leaves).
+   * - ``top_network_reset``
+     - Reset with commands on the bus and entries full, an access on every
+       port in the first cycle after it, then an image written and checked
+       through keys.
    * - ``top_stats_saturation_race``
      - Long frames hit one rule in every admitted cycle while snapshots of it
        are taken, and the snapshots add up to the model's hits and bytes.
@@ -336,22 +392,23 @@ against random back-pressure. Two more points check the statistics counters at
 the edges of the rule ID space. The sweep stops at 8,192 rules, and
 ``top_rewrite_target`` and ``stats_full`` run at 32,768.
 
-``top_scrub_rewrite_race`` builds its race from the maintenance port of each
-raced memory, which the test reads through the hierarchy (``tree_mnt_req``,
-``scrub_req`` and their responses in ``sk_acl_top``). Scrubbing is stopped,
-a zero row with one flipped bit is written to a row of a FREE region, and the
-image row for it is started with its last W beat held. Scrubbing is then
-enabled. The scrubber's read that finds the error is the first scrub read
-granted on the row, and the rewrite's own read of the row is the second. The
-last beat is released in the cycle that the second read is granted, so the
-image row lands before the rewrite can be granted. The test fails unless the
-port shows, in this order, the zero row, the two scrub reads and the image
-row, and no scrub write of the row up to 200 cycles after the image row. It
-does this for a split node, a leaf slot and an action row, with keys at full
-load, then commits the new tree and checks keys that read the raced rows.
-The data field of a waiting scrub read carries the rewrite engine's row
-register and may change while the read waits, so the ECC memory's assertion
-that a waiting request is held unchanged compares the data of writes only.
+The race, drain, rate and reset tests of the maintenance network read the
+head's bus register and the status return through the hierarchy
+(``mnt_cmd``, ``mnt_status``, ``scrub_cmd`` and ``scrub_ready`` in
+``sk_acl_top``, listed in ``dv/verilator_public.vlt``). ``top_scrub_rewrite_race``
+writes a zero row with one flipped bit to a row of a FREE region with
+scrubbing stopped, starts the image row for that row with its last W beat
+held, and enables scrubbing. The beat is released once the scrub command for
+the row is on the bus, so the image row lands after the scrub read and before
+its write-back. A written and a dropped write-back both end with the scrub
+entry freed, so the test requires the image row to land no later than that
+and then reads the row through keys. It does this for a split node, a leaf
+slot and an action row at full load.
+
+Every image entry of the block cannot be full at once at the top level,
+because the image port feeds one row at a time, so ``top_network_drain``
+fills what the port allows and the full case is tested in ``mnt_small`` and
+``mnt_two``.
 
 Cover points
 ------------
@@ -398,14 +455,38 @@ test exports its bins, which ``make coverage`` sums.
        one leaf. It is taken from the testbench's walk of the committed image
        for every checked key.
 
+The head-and-slot bench samples its own cover points
+(``dv/unit/mnt/mnt_coverage.py``), which ``make coverage`` sums with the
+others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - ``sk.mnt.landed_together``
+     - Landed reports of two, and of three or more memories in one cycle.
+   * - ``sk.mnt.entries_full``
+     - Both entries of a cut, split, leaf and action memory full.
+   * - ``sk.mnt.write_back``
+     - A write-back written, and one dropped after an image row.
+   * - ``sk.mnt.zero_credit``
+     - An image row waiting at a memory without credit, and a scrub command
+       sent past it.
+   * - ``sk.mnt.scrub_turn``
+     - The scrub entry taking a free cycle after 15 image writes, for a read
+       and for a write-back.
+
 Protocol models
 ---------------
 
-The commit, reclaim and write-hold protocol is checked by two Murphi models in
-``model/`` (``make model``, outside CI). One holds the messages and fails on
-any message that a state does not expect. The other steps the root sample, the
-commit and the drain cycle by cycle with a shortened line (root at stage 2,
-last read at stage 4). Each rule decided in the protocol is also relaxed on its
+The commit, reclaim and write-hold protocol is checked by three Murphi models
+in ``model/`` (``make model``, outside CI). One holds the messages and fails
+on any message that a state does not expect. The second steps the root
+sample, the commit and the drain cycle by cycle with a shortened line (root at
+stage 2, last read at stage 4). The third steps an image row through the
+maintenance network with the design's latencies and counts it as pending
+until its landed report has reached the counts. Each rule decided in the protocol is also relaxed on its
 own in a variant, and each variant must produce its counterexample.
 
 Formal proofs
@@ -607,6 +688,11 @@ Not covered yet
   the sweep points at 4,096 rules and more, the 32,768-rule rewrite and the
   deep walk at the default configuration add nothing to the coverage figures.
 * The statistics proof is bounded (30 and 24 cycles from reset).
+* Every image entry full at once is reached in the head-and-slot bench only,
+  because the image port feeds one row at a time.
+* A written and a dropped write-back look the same on the status return, so
+  the top-level race tests see a drop through the keys that read the row
+  afterwards.
 * Counter saturation at the top level is reached only from preloaded rows, with
   the two statistics assertions above turned off (every assertion on
   Verilator).
