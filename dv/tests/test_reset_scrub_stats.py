@@ -12,7 +12,7 @@ from env.result_agent import random_ready
 
 RULE_SET = "acl-small-301"
 SCRUB_INTERVAL = 1
-# without keys a round takes a few cycles, so this interval sets the pace of a pass
+# without keys a round takes one cycle for each memory, longer than this interval
 IDLE_INTERVAL = 2
 BEFORE_RESET = 4_000
 AFTER_RESET = 2_000
@@ -95,18 +95,22 @@ class ResetScrubStats(SkBaseTest):
         await self.install()
         enabled = await control.write(regs.SCRUB_CONTROL, scrub_word(True, IDLE_INTERVAL))
         depth = self.reference.geometry.depth(TARGET_CUT1)
+        # the reads of a round go out one a cycle, so a round lasts at least
+        # one cycle for each memory of the build
+        memories = len(self.reference.geometry.all_memory_ids())
+        spacing = max(IDLE_INTERVAL, memories)
         while True:
             passes = await control.read(regs.SCRUB_PASSES)
             if passes:
                 break
-            assert cycle_now() - enabled.b_cycle < 8 * depth * IDLE_INTERVAL, "no scrub pass"
+            assert cycle_now() - enabled.b_cycle < 8 * depth * spacing, "no scrub pass"
             await wait_cycles(self.dut, POLL)
         elapsed = cycle_now() - enabled.b_cycle
         print(f"scrub_pass_cycles={elapsed} rows={depth} interval={IDLE_INTERVAL}", flush=True)
         assert passes == 1, f"SCRUB_PASSES {passes} after the first pass"
-        assert elapsed >= (depth - 1) * IDLE_INTERVAL, (
+        assert elapsed >= (depth - 1) * spacing, (
             f"first pass after reset ended {elapsed} cycles after the enable, "
-            f"{depth} rounds at least {IDLE_INTERVAL} cycles apart"
+            f"{depth} rounds at least {spacing} cycles apart"
         )
 
         # traffic after reset against the model, statistics counted from zero
