@@ -684,9 +684,9 @@ drop and status timing against its own model of the slot in every cycle.
      - An image burst and a COMMIT naming its region in the same cycle.
      - The commit refused with ROWS_PENDING, and the row written.
    * - ``network-bus-uncounted``
-     - None yet
-     - A commit decided between a burst's last beat and its B.
-       ``top_commit_refusals`` commits only during the W beats.
+     - ``top_commit_before_b``
+     - A commit handshaken in the cycle after a burst's last W beat, while
+       its rows are still on their way to their memories.
      - The commit refused with ROWS_PENDING.
 
 Cases

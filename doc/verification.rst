@@ -311,6 +311,12 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
      - A commit whose handshake comes in the cycle after the B handshake,
        for bursts to one memory, to the action memory and across several
        leaf columns, at full load. Every commit is taken.
+   * - ``top_commit_before_b``
+     - A commit whose handshake comes in the cycle after a burst's last W
+       beat, while its rows are still on their way to their memories, for a
+       split, a cut, a leaf and an action burst at full load. It is refused
+       with ROWS_PENDING and changes nothing, and the same commit after the
+       burst's B is taken.
    * - ``top_bounds_image_race``
      - A bounds write and an image burst to the same region, with address
        handshakes from three cycles before to three after each other. No row

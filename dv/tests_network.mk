@@ -27,3 +27,4 @@ $(eval $(call network_test,top_inject_traffic,test_inject_traffic,$(NETWORK_TWO_
 $(eval $(call network_test,top_network_drain,test_network_drain,$(NETWORK_DRAIN),67))
 $(eval $(call network_test,top_network_reset,test_network_reset,$(NETWORK_SMALL),68))
 $(eval $(call network_test,top_repair_race,test_repair_race,$(NETWORK_SMALL),69))
+$(eval $(call network_test,top_commit_before_b,test_commit_before_b,$(NETWORK_SMALL),70))
