@@ -128,7 +128,7 @@ class SpillLiveTarget(SkBaseTest):
 
 
 class Streaming:
-    """Writes one tree image into a FREE region again and again, a burst at a time."""
+    """Writes one tree image into a FREE region again and again, two bursts at a time."""
 
     def __init__(self, control, pairs, bounds):
         self.control = control
@@ -143,9 +143,20 @@ class Streaming:
         image = build_tree(
             self.pairs, geometry.leaf_size, geometry, self.bounds, region=1, pipeline=0
         )
+        # two bursts in flight, so W beats go on while a burst waits for its B
+        in_flight = []
         while self.running:
             for address, data in image.writes():
                 if not self.running:
                     break
-                resp = await env.image.write(address, data)
-                assert resp == OKAY, f"shadow rewrite burst at {address:#012x} answered {resp}"
+                in_flight.append((address, cocotb.start_soon(env.image.write(address, data))))
+                if len(in_flight) == 2:
+                    await self.finish(in_flight.pop(0))
+        while in_flight:
+            await self.finish(in_flight.pop(0))
+
+    @staticmethod
+    async def finish(write):
+        address, task = write
+        resp = await task
+        assert resp == OKAY, f"shadow rewrite burst at {address:#012x} answered {resp}"
