@@ -1,8 +1,9 @@
 # OpenROAD-flow-scripts configuration of one layout run on ASAP7. The run is
 # chosen on the command line by PNR_RUN (its name), PNR_TOP (the module laid
-# out), PNR_NETLIST (its synthesized netlist) and either PNR_DIE (the side of
-# a square die in um, for runs with macros) or PNR_UTILIZATION (core
-# utilization in percent).
+# out), PNR_NETLIST (its synthesized netlist), either PNR_DIE (the side of a
+# square die in um, for runs with macros) or PNR_UTILIZATION (core
+# utilization in percent), and PNR_HALO (the macro halo in um, x and y, where
+# a run needs more than 2 um).
 
 SK_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
@@ -23,18 +24,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 SK_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(SK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(if $(PNR_HALO),$(PNR_HALO),2 2)
+export POST_MACRO_PLACE_TCL = $(abspath $(SK_SYN_DIR)macro_snap.tcl)
 export GDS_ALLOW_EMPTY = fake.*
-
-# The update engine and the ECC supervisor have about 140,000 pins. Their
-# pins on every M7 track shorted at the die edge, so their vertical pins stay
-# on M5 and the die is set here for the pins, whatever the run list gives.
-ifneq ($(filter update ecc,$(PNR_RUN)),)
-override PNR_DIE := 1400
-SK_PINS_V = M5
-else
-SK_PINS_V = M5 M7
-endif
 
 # floorplan
 export CORE_MARGIN = 2
@@ -47,10 +39,10 @@ export CORE_ASPECT_RATIO = 1
 endif
 export PLACE_DENSITY = 0.65
 
-# units with wide buses to every memory have tens of thousands of pins, so
-# pins take every track of two layers in each direction
+# the wider units have thousands of pins on small dies, so pins may take every
+# track of two layers in each direction
 export IO_PLACER_H = M4 M6
-export IO_PLACER_V = $(SK_PINS_V)
+export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # hold is repaired to 20 ps over zero, because routing takes a few ps of

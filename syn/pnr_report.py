@@ -54,11 +54,13 @@ def corner_figures(path):
         if match:
             nets = (int(match.group(1)), int(match.group(2)))
             continue
+        # one worst path for each clock group of the section
         match = SLACK.match(line)
         if match:
-            if section is None or section in slacks:
-                raise ReportError(f"{path}: slack line outside one corner section: {line.strip()}")
-            slacks[section] = float(match.group(1))
+            if section is None:
+                raise ReportError(f"{path}: slack line outside a corner section: {line.strip()}")
+            slack = float(match.group(1))
+            slacks[section] = min(slacks.get(section, slack), slack)
         elif "No paths found" in line:
             raise ReportError(f"{path}: no path in section {section}")
     for corner in CORNERS:

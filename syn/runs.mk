@@ -11,9 +11,8 @@ pnr_pass = $(foreach name,$(1),$(name)=$(call pnr_value,$(name)))
 pnr_tree_pow2 = $(word $(call pnr_value,TREES),1 2 4 4)
 PNR_TREE_SHARE = $(shell expr $(call pnr_value,RULES) / $(pnr_tree_pow2))
 
-# top, parameters, and either the die side in um (runs with macros) or the
-# core utilization in percent; the dies of update and ecc are set by the
-# flow configuration
+# top, parameters, either the die side in um (runs with macros) or the core
+# utilization in percent, and the macro halo where 2 um is too narrow
 PNR_TOP_ingress := sk_ingress
 PNR_PARAMS_ingress = $(call pnr_pass,PROFILES)
 PNR_UTILIZATION_ingress := 40
@@ -22,8 +21,10 @@ PNR_TOP_root := sk_root
 PNR_PARAMS_root = $(call pnr_pass,PROFILES TREES)
 PNR_UTILIZATION_root := 40
 
+# The delay line has 17,655 pins, which at 40 % filled every pin track along
+# the die edge, and the router shorted two of them on M7.
 PNR_TOP_keyline := sk_keyline
-PNR_UTILIZATION_keyline := 40
+PNR_UTILIZATION_keyline := 30
 
 # cut level 0 of tree 0; cut level 1 differs in its level code and depth
 PNR_TOP_cut := sk_cut
@@ -53,13 +54,19 @@ PNR_UTILIZATION_resq := 40
 
 PNR_TOP_update := sk_update
 PNR_PARAMS_update = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES)
+PNR_UTILIZATION_update := 40
 
 PNR_TOP_ecc := sk_ecc
 PNR_PARAMS_ecc = $(call pnr_pass,TREES LEAF_SIZE RULES)
+PNR_UTILIZATION_ecc := 40
 
 PNR_TOP_stats := sk_stats
 PNR_PARAMS_stats = $(call pnr_pass,RULES)
 PNR_DIE_stats := 150
+# Each register file has 210 pins on one long side, on every third M4 track,
+# and with 2 um halos two facing columns of pins left the router too few
+# tracks between them.
+PNR_HALO_stats := 6 2
 
 PNR_TOP_csr := sk_csr
 PNR_PARAMS_csr = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES SPILL)
