@@ -2,10 +2,9 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 from skmodel import regs, rulegen
-from skmodel.builder import IMAGE_TARGET_SHIFT, build_tree
-from skmodel.fields import TARGET_ACTION, TARGET_CUT1, TARGET_LEAF, TARGET_SPLIT0
+from skmodel.builder import build_tree
 from skmodel.refmodel import LATENCY
-from update_helpers import Pool, check_every_latency, write_bursts
+from update_helpers import Pool, check_every_latency, longest_burst, write_bursts
 
 from env.axi_agents import OKAY
 from env.base_test import SkBaseTest, switching_keys
@@ -18,24 +17,6 @@ RULE_SETS = ("acl-small-631", "fw-small-632", "acl-small-633", "fw-small-634")
 # target of the last burst of each round: one memory, or leaf slots over several columns
 LAST_KINDS = ("action", "split", "leaf", "leaf")
 B_LIMIT = 20_000
-
-
-def last_burst(writes, kind):
-    """Index of the longest burst of the wanted kind."""
-
-    def matches(address):
-        target = address >> IMAGE_TARGET_SHIFT & 0xF
-        if kind == "action":
-            return target == TARGET_ACTION
-        if kind == "leaf":
-            return target == TARGET_LEAF
-        if kind == "cut1":
-            return target == TARGET_CUT1
-        return TARGET_SPLIT0 <= target < TARGET_LEAF
-
-    chosen = [(len(data), index) for index, (address, data) in enumerate(writes) if matches(address)]
-    assert chosen, f"the image has no {kind} burst"
-    return max(chosen)[1]
 
 
 @pyuvm.test()
@@ -66,7 +47,7 @@ class CommitAfterB(SkBaseTest):
                 pairs, geometry.leaf_size, geometry, bounds[region], region=region, pipeline=0
             )
             writes = image.writes()
-            last = writes.pop(last_burst(writes, kind))
+            last = writes.pop(longest_burst(writes, kind))
             responses = await write_bursts(self.env, writes, outstanding=2)
             assert all(resp == OKAY for resp in responses), f"round {index}: {responses}"
             self.reference.image_written(image)

@@ -3,10 +3,17 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 from skmodel import regs, rulegen
 from skmodel.builder import IMAGE_TARGET_SHIFT, build_tree
-from skmodel.fields import TARGET_ACTION, TARGET_BEATS, TARGET_CUT1, TARGET_LEAF, TARGET_SPLIT0
+from skmodel.fields import TARGET_ACTION, TARGET_BEATS, TARGET_LEAF
 from skmodel.geometry import MEMORY_ID_ACTION, MEMORY_ID_LEAF0, memory_id
 from skmodel.refmodel import LATENCY
-from update_helpers import NetworkMonitor, Pool, check_commit_ack, check_every_latency, write_bursts
+from update_helpers import (
+    NetworkMonitor,
+    Pool,
+    check_commit_ack,
+    check_every_latency,
+    longest_burst,
+    write_bursts,
+)
 
 from env.axi_agents import OKAY, SLVERR
 from env.base_test import SkBaseTest, full_rate_faults, switching_keys
@@ -28,26 +35,6 @@ REGION_ACTIVE = 1
 IRQ_DELAY = 2
 SETTLE = 100
 BEAT_LIMIT = 20_000
-
-
-def race_burst(writes, kind):
-    """Index of the longest burst of the wanted kind."""
-
-    def matches(address):
-        target = address >> IMAGE_TARGET_SHIFT & 0xF
-        if kind == "action":
-            return target == TARGET_ACTION
-        if kind == "leaf":
-            return target == TARGET_LEAF
-        if kind == "cut1":
-            return target == TARGET_CUT1
-        return TARGET_SPLIT0 <= target < TARGET_LEAF
-
-    chosen = [
-        (len(data), index) for index, (address, data) in enumerate(writes) if matches(address)
-    ]
-    assert chosen, f"the image has no {kind} burst"
-    return max(chosen)[1]
 
 
 def burst_rows(address, data, leaf_size):
@@ -97,7 +84,7 @@ class CommitBeforeB(SkBaseTest):
                 pairs, geometry.leaf_size, geometry, bounds[region], region=region, pipeline=0
             )
             writes = image.writes()
-            race = writes.pop(race_burst(writes, kind))
+            race = writes.pop(longest_burst(writes, kind))
             responses = await write_bursts(self.env, writes, outstanding=2)
             assert all(resp == OKAY for resp in responses), f"round {index}: {responses}"
             self.reference.image_written(image)

@@ -2,8 +2,16 @@ import random
 from collections import deque
 
 from skmodel import regs, rulegen
-from skmodel.builder import BURST_BYTES, image_address, partition
-from skmodel.fields import TARGET_BEATS, Action, row_bytes
+from skmodel.builder import BURST_BYTES, IMAGE_TARGET_SHIFT, image_address, partition
+from skmodel.fields import (
+    TARGET_ACTION,
+    TARGET_BEATS,
+    TARGET_CUT1,
+    TARGET_LEAF,
+    TARGET_SPLIT0,
+    Action,
+    row_bytes,
+)
 from skmodel.refmodel import LATENCY
 
 import cocotb
@@ -479,3 +487,20 @@ def open_counts(starts, ends, first, last):
         level += step
         levels.append(level)
     return levels
+
+
+def longest_burst(writes, kind):
+    """Index of the longest burst of an image to the action, leaf, cut-1 or a split memory."""
+    def matches(address):
+        target = address >> IMAGE_TARGET_SHIFT & 0xF
+        if kind == "action":
+            return target == TARGET_ACTION
+        if kind == "leaf":
+            return target == TARGET_LEAF
+        if kind == "cut1":
+            return target == TARGET_CUT1
+        return TARGET_SPLIT0 <= target < TARGET_LEAF
+
+    chosen = [(len(data), index) for index, (address, data) in enumerate(writes) if matches(address)]
+    assert chosen, f"the image has no {kind} burst"
+    return max(chosen)[1]
