@@ -75,9 +75,14 @@ include tools/pnr.mk
 RUN_TESTS ?= $(TESTS)
 KNOWN_FAILURES ?= dv/known_failures.txt
 
+# the longest runs start first, so that none of them is left running alone at the end
+TEST_FIRST := top_full_capacity top_rewrite_full_rate top_scrub_under_load top_rewrite_target \
+	top_commit_after_b top_deep_walk top_inject_traffic top_network_reset top_retired_region_write
+TEST_ORDER = $(filter $(TEST_FIRST),$(RUN_TESTS)) $(filter-out $(TEST_FIRST),$(RUN_TESTS))
+
 test: $(VENV_STAMP)
 	@rm -f $(foreach t,$(RUN_TESTS),$(BUILD)/$(t)/status)
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(RUN_TESTS)) || true
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TEST_ORDER)) || true
 	@$(PYTHON) dv/scripts/test_summary.py --build $(BUILD) --known $(KNOWN_FAILURES) \
 	  --registered "$(TESTS)" $(RUN_TESTS)
 
