@@ -4,6 +4,8 @@ SIM ?= poppy
 SIM_THREADS ?= 2
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+# a test may set NAME_TIMEOUT, the wall-clock limit of its run in seconds
+test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 SIM_COVERAGE ?= 0
 
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
@@ -30,7 +32,7 @@ POPPY_FLAGS ?= --error-exit 1 --threads 1 --build-threads $(SIM_THREADS)
 # build.rc tells a design that does not build from a test that fails: poppy
 # writes "refused" as its status when it does not start the run
 define cocotb_run_poppy
-cd $(BUILD)/$(1) && $(cocotb_env) timeout $(TEST_TIMEOUT) \
+cd $(BUILD)/$(1) && $(cocotb_env) timeout $(call test_timeout,$(1)) \
 	  poppy sim $(POPPY_FLAGS) --status sim.status --timescale 1ns/1ps \
 	  -vpi "$$($(COCOTB_CONFIG) --lib-name-path vpi icarus)" \
 	  $(call sim_sources,$($(1)_FILES)) --top $($(1)_TOP) $(call sim_params,$(1)) \
@@ -80,7 +82,7 @@ sim-model-%: $(VENV_STAMP)
 
 define cocotb_run_verilator
 cd $(BUILD)/$(1) && cp $(call sim_model_dir,$(1))/build.rc build.rc; \
-	  if [ "$$(cat build.rc)" = 0 ]; then $(cocotb_env) timeout $(TEST_TIMEOUT) \
+	  if [ "$$(cat build.rc)" = 0 ]; then $(cocotb_env) timeout $(call test_timeout,$(1)) \
 	  $(call sim_model_dir,$(1))/obj/Vtop > sim.log 2>&1; echo $$? > sim.rc; \
 	  else echo "model $(call sim_model,$(1)) did not build" > sim.log; echo 1 > sim.rc; fi
 endef
