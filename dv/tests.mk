@@ -26,6 +26,8 @@ $(eval $(call top_test,top_default_action_commit,test_default_action_commit,$(TO
 $(eval $(call top_test,top_bounds_overlap,test_bounds_overlap,$(TOP_TWO_TREES)))
 $(eval $(call top_test,top_multi_tree,test_multi_tree,$(TOP_TWO_TREES)))
 $(eval $(call top_test,top_rewrite_full_rate,test_rewrite_full_rate,$(TOP_WIDE)))
+# the largest runs take up to about 900 s when CI's coverage builds share the machine
+top_rewrite_full_rate_TIMEOUT := 1800
 
 # spill bank
 $(eval $(call top_test,top_spill_live,test_spill_live,$(TOP_SMALL)))

@@ -24,6 +24,8 @@ $(1)_SEED := $(4)
 endef
 
 $(eval $(call capacity_test,top_full_capacity,test_full_capacity,$(CAPACITY_FULL),61))
+# the largest runs take up to about 900 s when CI's coverage builds share the machine
+top_full_capacity_TIMEOUT := 1800
 $(eval $(call capacity_test,top_reset_scrub_stats,test_reset_scrub_stats,$(CAPACITY_SMALL),62))
 # the statistics RAM is preloaded behind the shadow counts of two RTL checks,
 # which the harness then turns off
