@@ -624,8 +624,9 @@ and branch coverage (``SIM=verilator SIM_COVERAGE=1``) in
 the same top, files and parameters share one model. The tests named in
 ``dv/coverage_skip.txt`` are left out, each with its reason, so that the run
 fits CI's 30 minutes. They are the sweep points at 4,096 rules and more,
-``top_rewrite_target`` and ``top_deep_walk``, whose models are the largest, and
-every one of them still runs in ``make test``. The data of the
+``top_rewrite_target`` and ``top_deep_walk``, whose models are the largest,
+``top_full_capacity`` and ``top_rewrite_full_rate``, whose runs are the
+longest, and every one of them still runs in ``make test``. The data of the
 passing runs is merged with ``verilator_coverage`` and reported per unit (one
 file of ``rtl/``), overall, and overall without the exclusions by
 ``dv/scripts/coverage_report.py``, which also sums the exported cover points.
@@ -648,12 +649,9 @@ at elaboration and never run in simulation, and the code inside
 ```ifndef SYNTHESIS`` guards serves the assertions. Both are excluded.
 
 The figures below come from the ``make coverage`` of one ``.ci/run`` on a
-clean clone with eight jobs, over the 88 tests that ``dv/coverage_skip.txt``
-leaves in, on 55 models. The builds and runs took 1,515 s. That run still
-held two tests that cannot run on the coverage models and six exclusions
-that matched no point. Both lists were then corrected, and
-``make coverage-report`` on the same runs gave these figures and hit every
-bin of every cover point.
+clean clone with eight jobs on 2026-12-20, over the 96 tests that
+``dv/coverage_skip.txt`` leaves in, on 56 models. The builds and runs took
+1,689 s. Every bin of every cover point was hit.
 
 .. list-table::
    :header-rows: 1
@@ -664,15 +662,15 @@ bin of every cover point.
      - Percent
      - Without exclusions
    * - Lines
-     - 1,904
-     - 1,906
+     - 1,953
+     - 1,954
      - 99.9 %
-     - 95.8 %
+     - 97.3 %
    * - Branches
-     - 615
-     - 616
+     - 638
+     - 639
      - 99.8 %
-     - 96.2 %
+     - 96.3 %
 
 Every unit reaches 100 % except at these points:
 
@@ -684,8 +682,8 @@ Every unit reaches 100 % except at these points:
    * - ``sk_csr_read``, the else branch for a register without a read arm
      - Every register that can be read has its own arm, so only write-only
        registers reach the default.
-   * - ``sk_scrub``, the default arm of the engine state (2 lines)
-     - The state register holds one of its five named states from reset on.
+   * - ``sk_ecc_mem``, the default arm of the scrub entry's state
+     - The state register holds one of its four named states from reset on.
 
 Not covered yet
 ---------------
