@@ -25,15 +25,7 @@ module sk_mnt_head
 
   localparam int COUNT_W = 4;
 
-  function automatic logic [MNT_MEMS-1:0] present_memories();
-    logic [MNT_MEMS-1:0] present;
-    for (int i = 0; i < MNT_MEMS; i++) begin
-      present[i] = mnt_mem_exists(i, TREES, LEAF_SIZE);
-    end
-    return present;
-  endfunction
-
-  localparam logic [MNT_MEMS-1:0] PRESENT = present_memories();
+  localparam logic [MNT_MEMS-1:0] PRESENT = mnt_present(TREES, LEAF_SIZE);
 
   // landed reports, registered on entry
   logic [MNT_MEMS-1:0] landed_r;

@@ -446,6 +446,14 @@ package sk_pkg;
     return pipeline < trees && (local_index < LOCAL_LEAF0 || local_index - LOCAL_LEAF0 < leaf_size);
   endfunction
 
+  function automatic logic [MNT_MEMS-1:0] mnt_present(int trees, int leaf_size);
+    logic [MNT_MEMS-1:0] present;
+    for (int index = 0; index < MNT_MEMS; index++) begin
+      present[index] = mnt_mem_exists(index, trees, leaf_size);
+    end
+    return present;
+  endfunction
+
   // region and commit control
   typedef enum logic [1:0] {
     REGION_FREE     = 2'd0,

@@ -48,18 +48,10 @@ module sk_scrub
     return depth;
   endfunction
 
-  function automatic logic [MEMS-1:0] existing();
-    logic [MEMS-1:0] mask;
-    for (int index = 0; index < MEMS; index++) begin
-      mask[index] = mnt_mem_exists(index, TREES, LEAF_SIZE);
-    end
-    return mask;
-  endfunction
-
   localparam int DEEPEST = deepest();
   localparam int SCRUB_ROW_W = $clog2(DEEPEST);
   localparam logic [SCRUB_ROW_W-1:0] LAST_ROW = SCRUB_ROW_W'(DEEPEST - 1);
-  localparam logic [MEMS-1:0] EXISTING = existing();
+  localparam logic [MEMS-1:0] EXISTING = mnt_present(TREES, LEAF_SIZE);
 
   function automatic logic [MEMS-1:0][SCRUB_ROW_W-1:0] row_masks();
     logic [MEMS-1:0][SCRUB_ROW_W-1:0] masks;
