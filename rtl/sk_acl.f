@@ -11,6 +11,7 @@ sk_ram_1r1w.sv
 sk_secded_enc.sv
 sk_secded_dec.sv
 sk_ecc_mem.sv
+sk_mnt_stage.sv
 
 // lookup
 sk_ingress.sv

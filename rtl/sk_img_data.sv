@@ -33,10 +33,6 @@ module sk_img_data
   localparam int ACTION_STRIDE = IMG_DATA_W / ACTION_WORDS;
   localparam int HELD_BEATS = MAX_ROW_BEATS - 1;
 
-  function automatic logic four_beat(mem_e mem);
-    return mem inside {[MEM_SPLIT0 : MEM_LEAF]};
-  endfunction
-
   // write data, one burst at a time in address order
   logic w_loaded_r;
   logic w_refused_r;

@@ -81,10 +81,6 @@ module sk_img_write
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(IMG_BEAT_BYTES));
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  function automatic logic four_beat(mem_e mem);
-    return mem inside {[MEM_SPLIT0 : MEM_LEAF]};
-  endfunction
-
   // address peek: the burst is checked before AWREADY is raised
   logic peek_valid_r;
   logic [IMG_ID_W-1:0] peek_id_r;

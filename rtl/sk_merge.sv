@@ -163,32 +163,21 @@ module sk_merge
 
   assign mnt_entry_nxt = i_mnt_cmd.valid && (i_mnt_cmd.mem_id == MEM_ID_ACTION);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mnt_entry_r.valid <= 1'b0;
-      mnt_slot_r.valid  <= 1'b0;
-    end else begin
-      mnt_entry_r.valid <= mnt_entry_nxt;
-      mnt_slot_r.valid  <= mnt_entry_r.valid;
-    end
-  end
+  sk_mnt_stage u_mnt_entry (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (mnt_entry_nxt),
+      .i_cmd  (i_mnt_cmd),
+      .o_cmd  (mnt_entry_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (mnt_entry_nxt) begin
-      mnt_entry_r.scrub  <= i_mnt_cmd.scrub;
-      mnt_entry_r.mem_id <= i_mnt_cmd.mem_id;
-      mnt_entry_r.row    <= i_mnt_cmd.row;
-      mnt_entry_r.inj    <= i_mnt_cmd.inj;
-      mnt_entry_r.data   <= i_mnt_cmd.data;
-    end
-    if (mnt_entry_r.valid) begin
-      mnt_slot_r.scrub  <= mnt_entry_r.scrub;
-      mnt_slot_r.mem_id <= mnt_entry_r.mem_id;
-      mnt_slot_r.row    <= mnt_entry_r.row;
-      mnt_slot_r.inj    <= mnt_entry_r.inj;
-      mnt_slot_r.data   <= mnt_entry_r.data;
-    end
-  end
+  sk_mnt_stage u_mnt_slot (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (mnt_entry_r.valid),
+      .i_cmd  (mnt_entry_r),
+      .o_cmd  (mnt_slot_r)
+  );
 
   // stage 34: action address
   logic action_read;

@@ -225,6 +225,11 @@ package sk_pkg;
     MEM_ACTION = 4'd9
   } mem_e;
 
+  // memories whose rows take four image beats
+  function automatic logic four_beat(mem_e mem);
+    return mem inside {[MEM_SPLIT0 : MEM_LEAF]};
+  endfunction
+
   localparam int REGION_RANGES = 10;
 
   // memories of one tree pipeline, as numbered on its maintenance ports

@@ -40,20 +40,13 @@ module sk_tree
 
   assign mnt_entry_nxt = i_mnt_cmd.valid && (i_mnt_cmd.mem_id[MEM_ID_W-1:LOCAL_W] == PIPELINE);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mnt_entry_r.valid <= 1'b0;
-    else mnt_entry_r.valid <= mnt_entry_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (mnt_entry_nxt) begin
-      mnt_entry_r.scrub  <= i_mnt_cmd.scrub;
-      mnt_entry_r.mem_id <= i_mnt_cmd.mem_id;
-      mnt_entry_r.row    <= i_mnt_cmd.row;
-      mnt_entry_r.inj    <= i_mnt_cmd.inj;
-      mnt_entry_r.data   <= i_mnt_cmd.data;
-    end
-  end
+  sk_mnt_stage u_mnt_entry (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (mnt_entry_nxt),
+      .i_cmd  (i_mnt_cmd),
+      .o_cmd  (mnt_entry_r)
+  );
 
   // second stage in two copies, placed by the front and the back memories
   mnt_cmd_t    mnt_front_r;
@@ -66,32 +59,21 @@ module sk_tree
   assign mnt_front_nxt = mnt_entry_r.valid && (mnt_entry_r.mem_id[LOCAL_W-1:0] < LOCAL_BACK);
   assign mnt_back_nxt  = mnt_entry_r.valid && (mnt_entry_r.mem_id[LOCAL_W-1:0] >= LOCAL_BACK);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mnt_front_r.valid <= 1'b0;
-      mnt_back_r.valid  <= 1'b0;
-    end else begin
-      mnt_front_r.valid <= mnt_front_nxt;
-      mnt_back_r.valid  <= mnt_back_nxt;
-    end
-  end
+  sk_mnt_stage u_mnt_front (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (mnt_front_nxt),
+      .i_cmd  (mnt_entry_r),
+      .o_cmd  (mnt_front_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (mnt_front_nxt) begin
-      mnt_front_r.scrub  <= mnt_entry_r.scrub;
-      mnt_front_r.mem_id <= mnt_entry_r.mem_id;
-      mnt_front_r.row    <= mnt_entry_r.row;
-      mnt_front_r.inj    <= mnt_entry_r.inj;
-      mnt_front_r.data   <= mnt_entry_r.data;
-    end
-    if (mnt_back_nxt) begin
-      mnt_back_r.scrub  <= mnt_entry_r.scrub;
-      mnt_back_r.mem_id <= mnt_entry_r.mem_id;
-      mnt_back_r.row    <= mnt_entry_r.row;
-      mnt_back_r.inj    <= mnt_entry_r.inj;
-      mnt_back_r.data   <= mnt_entry_r.data;
-    end
-  end
+  sk_mnt_stage u_mnt_back (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take (mnt_back_nxt),
+      .i_cmd  (mnt_entry_r),
+      .o_cmd  (mnt_back_r)
+  );
 
   logic     [SPLIT_LEVELS+2:0] level_init_done;
 
