@@ -3,7 +3,10 @@ Steinkjer-ACL interface specification
 
 Steinkjer-ACL classifies one key per accepted beat of its key port against the
 rule set of the key's policy profile and returns, on its result port, the
-matching rule with the lowest priority value together with its action. Every
+matching rule with the lowest priority value together with its action. Beside
+it, on the result sideband, every key gets a route result: the best entry of
+the route table that its profile selects for the key's address family, and
+that entry's next hop. Every
 result leaves exactly L = 38 cycles after its key was accepted, unless the
 result port applies back-pressure. Rule sets are written through the image port
 into shadow regions and made current by commits on the control port, without
@@ -47,6 +50,10 @@ Parameters
      - 2 to 128
      - 2 x ``PROFILES``
      - Regions per tree pipeline.
+   * - ``ROUTE_TABLES``
+     - 1 to 16
+     - 4
+     - Route tables, walked by the last tree pipeline.
 
 ``TREES`` rounded up to a power of two is written ``T2`` below. The share of one
 tree pipeline is ``S = RULES / T2``.
@@ -99,10 +106,11 @@ AXI4-Stream protocol specifications.
      - in, out, in
      - 1, 1, 384
      - Key stream slave. One key per beat.
-   * - ``o_res_tvalid``, ``i_res_tready``, ``o_res_tdata``
-     - out, in, out
-     - 1, 1, 64
-     - Result stream master. One result per key, in key order.
+   * - ``o_res_tvalid``, ``i_res_tready``, ``o_res_tdata``, ``o_res_tuser``
+     - out, in, out, out
+     - 1, 1, 64, 64
+     - Result stream master. One result per key, in key order. ``o_res_tuser``
+       carries the route result of the same key in the same beat.
    * - ``i_img_aw*``, ``i_img_w*``, ``o_img_b*`` and ready/valid
      - slave
      - data 128, address 40, ID 4
@@ -242,6 +250,25 @@ The reset value of every action register of the block (fail action and default
 actions) is verdict 3 (redirect to software) with all other fields zero, which
 reads as ``0x00000003``.
 
+.. list-table:: Result sideband (``o_res_tuser``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``next_hop``
+     - Next hop (see `Route lookup`_).
+   * - 30:16
+     - ``route_id``
+     - Rule ID of the winning route entry. Zero when ``route_hit`` is clear.
+   * - 31
+     - ``route_hit``
+     - A route entry matched.
+   * - 63:32
+     - reserved
+     - Zero.
+
 Classification
 --------------
 
@@ -345,6 +372,146 @@ descriptor whose valid bit is clear gives a miss in that tree.
   ``LEAF_SIZE``). Slots ``s0`` to ``s0 + n - 1`` are searched, modulo the
   number of slots of the pipeline (``2 S``). A slot takes part only when its
   valid bit is set. The best matching slot is the tree's result.
+
+Route lookup
+------------
+
+Route tables are trees of the same image format as rule trees, held in regions
+of the last tree pipeline (pipeline ``TREES - 1``) and named by route
+descriptors, one per table. There are ``ROUTE_TABLES`` tables, numbered from
+0. A table is not owned by a profile: any number of profiles can select it,
+and one route commit changes it for all of them at once.
+
+Each profile has a route select, which names an IPv4 table and an IPv6 table,
+each with an enable bit. The key's ``ipv4`` bit picks one of the two. A
+profile routes when its current route select has either enable bit set. For a
+key of a profile that routes, the last pipeline walks the selected table
+instead of the profile's own tree. The profile's rule-set version then has no
+tree in the last pipeline (a commit that would give it one is refused, see
+`Commits and versions`_), so a profile that routes keeps its rule trees in the
+other pipelines and the spill bank. With ``TREES = 1`` it has only the spill
+bank. A profile that does not route uses the last pipeline for its own tree
+as before, and its keys get no route hit.
+
+A route entry is a leaf slot. It matches a key exactly as a rule does (see
+`Classification`_), so an entry can also match fields other than the
+destination address. Among the matching entries of the table, the one with the
+lowest ``priority`` wins, and among equal priorities the lowest ``rule_id``.
+Entries with equal priority and rule ID in one table must carry the same
+next hop. The winner's ``rule_id`` is the route ID and its 16-bit
+``action_index`` is the next hop. No action word is read for a route entry,
+and a route entry never changes ``o_res_tdata``. Statistics count rule winners
+only.
+
+The route result of a key is defined by a linear search over the entries of
+the table that the key's profile selects for the key's family, in the version
+current in the cycle the key is accepted, and it is formed by the first case
+that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``route_hit``
+     - ``next_hop``
+     - ``route_id``
+   * - ``profile >= PROFILES``
+     - 0
+     - ``FAIL_NEXT_HOP``
+     - 0
+   * - Uncorrectable error on the key's path (which includes the walk of its
+       route table)
+     - 0
+     - ``FAIL_NEXT_HOP``
+     - 0
+   * - The profile does not route, the key's family has no enabled table, or
+       no entry matches
+     - 0
+     - the profile's default next hop
+     - 0
+   * - A route entry wins
+     - 1
+     - the entry's next hop
+     - the entry's rule ID
+
+``o_res_tdata`` is formed as in `Classification`_ in every case. For a key of
+a profile that routes, the key's path includes the cut words, split nodes and
+leaf slots that the walk of its route table reads, and no word of the
+profile's own last-pipeline tree. The fail next hop and the default next hop
+are the values current for keys accepted in that cycle (see
+`Control registers`_).
+
+IPv4 and IPv6 keys are kept apart by the route select because an IPv4 key's
+mapped address ``::ffff:a.b.c.d`` lies inside IPv6 prefixes such as ``::/0``.
+An IPv4 key is searched only in the IPv4 table and an IPv6 key only in the
+IPv6 table, whatever prefixes either holds.
+
+Longest-prefix routing
+~~~~~~~~~~~~~~~~~~~~~~
+
+For longest-prefix routing the host gives an entry for a destination prefix of
+length ``n`` of the mapped address (``96 + n`` for an IPv4 prefix of length
+``n``) the priority ``128 - n`` and a wildcard in every other field (source
+length 0, full port and length ranges, zero masks). The longest matching
+prefix then has the lowest priority and wins. Route IDs break no tie in a
+table without duplicate prefixes.
+
+Route capacity
+~~~~~~~~~~~~~~
+
+A route table uses the last pipeline's memories, shared with the rule trees
+that other profiles place there, and the host divides them by region bounds.
+A hitless update of a table needs a FREE region that can hold the new table
+while the old one stays ACTIVE. The table below gives, for each configuration
+that is shipped or swept, the leaf slots of the last pipeline (``2 S``) and
+the entries of one table that can be updated hitlessly when the pipeline holds
+nothing else (``S``, half the slots). A table whose layout copies an entry
+into several leaves needs one slot for each copy. The cut and split memories
+limit the number of leaves and nodes as for any tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - ``TREES``, ``RULES``
+     - Leaf slots of the last pipeline
+     - Entries, hitless update
+   * - default, ``leaf4``, ``profiles1``, ``profiles64``, ``spill32``
+     - 4, 32,768
+     - 16,384
+     - 8,192
+   * - ``rules4k``
+     - 4, 4,096
+     - 2,048
+     - 1,024
+   * - ``trees1``
+     - 1, 32,768
+     - 65,536
+     - 32,768
+   * - ``trees2``
+     - 2, 32,768
+     - 32,768
+     - 16,384
+   * - ``trees3``
+     - 3, 32,768
+     - 16,384
+     - 8,192
+   * - ``small``
+     - 1, 1,024
+     - 2,048
+     - 1,024
+   * - top-level tests (``TREES = 1``, ``RULES = 2,048``)
+     - 1, 2,048
+     - 4,096
+     - 2,048
+   * - top-level tests (``TREES = 2``, ``RULES = 2,048``)
+     - 2, 2,048
+     - 2,048
+     - 1,024
+   * - smallest swept (``TREES = 4``, ``RULES = 1,024``)
+     - 4, 1,024
+     - 512
+     - 256
 
 Memory image formats
 --------------------
@@ -490,7 +657,8 @@ Leaf slot (500 bits, four beats)
 
 Bits 482:0 are the rule fields, bits 498:483 the action index and bit 499 the
 valid bit. The action index names word ``index mod 4`` of row
-``(index / 4) mod (RULES / 2)`` of the action memory.
+``(index / 4) mod (RULES / 2)`` of the action memory. In a route table the
+action index is the entry's next hop, and no action word is read.
 
 Action row (four words, one beat)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -520,6 +688,9 @@ Root descriptor (54 bits)
    * - 53:30
      - pointer
      - The tree's first node.
+
+A route descriptor has the same format. Its region is a region of the last
+pipeline.
 
 Spill entry (512 bits)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -649,7 +820,8 @@ every region is FREE.
      - Named by no current descriptor and read by no key in flight.
      - Accepted within the bounds.
    * - ACTIVE
-     - Named by the current descriptor of some (profile, tree).
+     - Named by the current descriptor of some (profile, tree), or of a
+       route table.
      - Refused with SLVERR.
    * - DRAINING
      - Retired by a commit, possibly still read by keys in flight.
@@ -681,16 +853,30 @@ profile, a tree mask and a spill flag, and makes the armed descriptors of the
 masked trees, the profile's armed spill entries (when the spill flag is set)
 and the profile's staged default action current, all at once.
 
-A commit is a write to ``COMMIT``. Its B response comes within 8 cycles of the
-write's handshake. The cycle in which B is first offered (``o_csr_bvalid``
+A profile's version also holds its route select and its default next hop,
+which the commit makes current from their staged values with the default
+action.
+
+Each route table has two descriptor banks, a select bit and an armed state of
+its own, like a (profile, tree). A descriptor write in route form goes to the
+table's bank that is not selected and arms the table. A route commit names one
+table and makes its armed descriptor current for every profile that selects
+the table. Route commits and profile commits are one sequence of commits, in
+control-port order, with one epoch count.
+
+A commit is a write to ``COMMIT``, in profile form or in route form. Its B
+response comes within 8 cycles of the write's handshake. The cycle in which B is first offered (``o_csr_bvalid``
 rises) is the commit point, T. The commit is evaluated in cycle T - 1, against
 the region states and the accepted rows of that cycle.
 
 * Every key of the profile accepted in cycle T or later sees the new version.
   Every key accepted before T sees the old one. This holds for keys accepted
-  in T - 2, T - 1, T and T + 1 alike.
-* A key sees exactly one version: all trees, spill entries and the default
-  action of one commit.
+  in T - 2, T - 1, T and T + 1 alike. For a route commit, the same holds for
+  the keys of every profile that selects the table.
+* A key sees exactly one version: all trees, spill entries, the default
+  action, the route select and the default next hop of one commit of its
+  profile, and the route table of one route commit, each the one current in
+  the cycle the key is accepted.
 * The commit is refused, with SLVERR and no change at all, for the first
   reason that applies:
 
@@ -723,6 +909,36 @@ the region states and the accepted rows of that cycle.
      - Such a region has an image row that was accepted (its address
        handshake in an earlier cycle or in the commit's evaluation) and is not
        yet written.
+   * - 6
+     - ROUTE_CONFLICT
+     - The profile's staged route select enables a table, and the profile's
+       descriptor for the last pipeline would have its valid bit set after the
+       commit (the armed descriptor if the mask names the last pipeline, the
+       current one otherwise).
+
+A route commit is refused for the first of these reasons that applies:
+
+.. list-table:: Route commit status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Reason
+   * - 7
+     - BAD_TABLE
+     - The table is not below ``ROUTE_TABLES``.
+   * - 1
+     - NOT_ARMED
+     - The table has no descriptor written since its last route commit.
+   * - 2
+     - REGION_BUSY
+     - The armed descriptor has its valid bit set and names a region that is
+       not below ``REGIONS``, or is not FREE in the last pipeline and is not
+       the region already current for the table.
+   * - 3
+     - ROWS_PENDING
+     - That region of the last pipeline has an image row that was accepted and
+       is not yet written, as above.
 
 The precedence is the order of the table rows. A refused commit increments the
 refused-commit counter, records its code in ``COMMIT_STATUS`` and sets
@@ -734,11 +950,16 @@ region already current for that tree keeps it ACTIVE. A masked tree whose new
 descriptor has its valid bit clear stops matching, and its previous region is
 retired. The armed state of the masked trees is cleared. A commit with a clear
 spill flag leaves the spill bank untouched, and a commit with a zero tree mask
-changes only the spill bank and the default action.
+changes only the spill bank, the default action, the route select and the
+default next hop. A successful route commit makes the table's region ACTIVE in
+the last pipeline and retires the table's previous region there, both at T,
+under the same rules. It changes no profile state and no spill entry.
 
 The control port executes no write after a ``COMMIT`` until two cycles after
-its B was first offered. Descriptor writes, spill loads, disarms and
-default-action writes that follow a commit therefore act on the next version.
+its B was first offered. Descriptor writes, spill loads, disarms,
+default-action, route-select and default-next-hop writes that follow a commit
+therefore act on the next version. Commits of both forms issued back to back
+take effect in control-port order, each at its own commit point.
 
 Spill bank
 ----------
@@ -783,7 +1004,8 @@ to a mapped address is refused with SLVERR. A write to a read-only register,
 and a read of a write-only one, get SLVERR with read data zero. A read of
 ``REGION_BOUNDS`` or ``REGION_STATE`` while ``REGION_SELECT`` is out of range,
 of ``SPILL_STATE`` while ``SPILL_SELECT`` is not below ``SPILL``, or of
-``DEFAULT_ACTION[p]`` for ``p >= PROFILES`` gets SLVERR with data zero. A
+``DEFAULT_ACTION[p]``, ``ROUTE_SELECT[p]`` or ``DEFAULT_NEXT_HOP[p]`` for
+``p >= PROFILES`` gets SLVERR with data zero. A
 refused write changes nothing. A read returns the effect of every write whose B
 was already offered.
 
@@ -815,7 +1037,7 @@ ARREADY is low while two are waiting for their R handshake.
      - ``CONFIG1``
      - RO
      -
-     - [16:0] ``RULES``, [24:17] ``REGIONS``.
+     - [16:0] ``RULES``, [24:17] ``REGIONS``, [29:25] ``ROUTE_TABLES``.
    * - 0x0010
      - ``STATUS``
      - RO
@@ -840,12 +1062,18 @@ ARREADY is low while two are waiting for their R handshake.
      - RW
      - 0x00000003
      - [28:0] action word used for bad keys and uncorrectable errors.
+   * - 0x0034
+     - ``FAIL_NEXT_HOP``
+     - RW
+     - 0
+     - [15:0] next hop used for bad keys and uncorrectable errors.
    * - 0x0040
      - ``COMMIT``
      - WO
      -
-     - [5:0] profile, [11:8] tree mask, [16] spill flag. B is OKAY for a
-       commit that took effect and SLVERR for a refused one.
+     - Profile form ([31] clear): [5:0] profile, [11:8] tree mask, [16] spill
+       flag. Route form ([31] set): [27:24] table, other bits ignored. B is
+       OKAY for a commit that took effect and SLVERR for a refused one.
    * - 0x0044
      - ``COMMIT_STATUS``
      - RO
@@ -865,9 +1093,13 @@ ARREADY is low while two are waiting for their R handshake.
      - ``DESC_WRITE``
      - WO
      -
-     - [5:0] profile, [9:8] tree. Writes the staged descriptor into the
-       shadow bank of (profile, tree) and arms the tree. SLVERR if
-       ``profile >= PROFILES`` or ``tree >= TREES``.
+     - Profile form ([31] clear): [5:0] profile, [9:8] tree. Writes the
+       staged descriptor into the shadow bank of (profile, tree) and arms the
+       tree. SLVERR if ``profile >= PROFILES`` or ``tree >= TREES``. Route
+       form ([31] set): [27:24] table, other bits ignored. Writes the staged
+       descriptor into the shadow bank of the route table and arms it. SLVERR
+       if the table is not below ``ROUTE_TABLES``. A route descriptor names a
+       region of the last pipeline.
    * - 0x0060
      - ``REGION_SELECT``
      - RW
@@ -925,8 +1157,8 @@ ARREADY is low while two are waiting for their R handshake.
      - ``COUNTER[n]``
      - RO
      - 0
-     - 32-bit wrapping event counters, listed below, for n from 0 to 10.
-       Offsets 0x022C to 0x023C are unmapped.
+     - 32-bit wrapping event counters, listed below, for n from 0 to 12.
+       Offsets 0x0234 to 0x023C are unmapped.
    * - 0x0300
      - ``SCRUB_CONTROL``
      - RW
@@ -1002,6 +1234,21 @@ ARREADY is low while two are waiting for their R handshake.
      - RO
      - 0
      - [0] packet counter saturated, [1] byte counter saturated.
+   * - 0x0500 + 4p
+     - ``ROUTE_SELECT[p]``
+     - RW
+     - 0
+     - Staged route select of profile p: [3:0] IPv4 table, [7] IPv4 enable,
+       [11:8] IPv6 table, [15] IPv6 enable. Other bits read as zero. Made
+       current by the next successful commit of p. SLVERR and no change for
+       ``p >= PROFILES``, or for an enable bit set with its table not below
+       ``ROUTE_TABLES``.
+   * - 0x0600 + 4p
+     - ``DEFAULT_NEXT_HOP[p]``
+     - RW
+     - 0
+     - [15:0] staged default next hop of profile p, made current by the next
+       successful commit of p. SLVERR for ``p >= PROFILES``.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1033,9 +1280,14 @@ ARREADY is low while two are waiting for their R handshake.
    * - 10
      - Error reports lost in arbitration, one for each report beyond the one
        taken in its cycle.
+   * - 11
+     - Results with ``route_hit``.
+   * - 12
+     - Results without ``route_hit`` and without an error flag.
 
-A ``FAIL_ACTION`` write takes effect for every key accepted in or after the
-cycle in which its B is first offered. A ``DEFAULT_ACTION`` write changes only
+A ``FAIL_ACTION`` or ``FAIL_NEXT_HOP`` write takes effect for every key
+accepted in or after the cycle in which its B is first offered. A
+``DEFAULT_ACTION``, ``ROUTE_SELECT`` or ``DEFAULT_NEXT_HOP`` write changes only
 the staged value.
 
 Memory IDs
@@ -1166,8 +1418,9 @@ admission through the limit above and never changes the result itself.
 Commits, descriptor writes and fail action
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The B response of ``COMMIT`` comes within 8 cycles of the write handshake. A
-key accepted in the commit point's cycle or later sees the new version.
+The B response of ``COMMIT`` comes within 8 cycles of the write handshake, in
+both forms. A key accepted in the commit point's cycle or later sees the new
+version.
 
 Concurrent requests
 -------------------
@@ -1219,8 +1472,20 @@ Concurrent requests
    * - A descriptor write, disarm or default-action write just after a commit
      - Executed no earlier than two cycles after the commit's B is first
        offered. It acts on the next version.
-   * - A ``FAIL_ACTION`` write and a key in the same cycle as its B
-     - The key uses the new fail action.
+   * - A ``FAIL_ACTION`` or ``FAIL_NEXT_HOP`` write and a key in the same
+       cycle as its B
+     - The key uses the new value.
+   * - A route commit and a key of any profile that selects the table, in the
+       same cycle
+     - The key sees the new table.
+   * - A profile commit and a route commit issued back to back, in either
+       order
+     - Each takes effect at its own commit point. A key sees the profile
+       version and the table version current in its acceptance cycle.
+   * - An image address handshake for the region that a route commit names,
+       in the cycle of the ``COMMIT`` write's handshake or later before the
+       commit point
+     - As for a profile commit: the commit is refused with ROWS_PENDING.
    * - A write of 1 to an ``INT_STATUS`` bit and an event that sets the same
        bit, in the cycle of the write's address handshake
      - The bit stays set.
@@ -1233,8 +1498,9 @@ everything. While ``i_rst_n`` is low every ready output is low, and every valid
 output is low from the first clock edge at which reset is sampled low. A reset
 discards every key and result in flight and every image write in progress (no B
 is sent for it). It clears every descriptor and select bit, makes every region
-FREE with empty bounds, makes every spill entry FREE with no shadow bit, and
-returns every register to its reset value.
+FREE with empty bounds, makes every spill entry FREE with no shadow bit,
+clears every route descriptor and route select, and returns every register to
+its reset value.
 
 After reset the block writes every row of every memory with zero (valid check
 bits, no valid leaf slot) and clears every statistics counter. This
@@ -1243,4 +1509,4 @@ the image port accept nothing until it ends, which is shown by
 ``STATUS.INIT_DONE``. The control port takes a write or a read presented in
 the first cycle after reset in that cycle. A key accepted right after
 initialization, with no commit yet, gets the reset default action with ``hit``
-clear.
+clear, and next hop 0 with ``route_hit`` clear.

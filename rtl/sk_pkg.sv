@@ -17,6 +17,10 @@ package sk_pkg;
   localparam int SPILL_INDEX_W = 6;
   localparam int MEM_ID_W = 7;
   localparam int INJ_POS_W = 10;
+  localparam int ROUTE_TABLE_W = 4;
+  localparam int MAX_ROUTE_TABLES = 16;
+  localparam int NEXT_HOP_W = 16;
+  localparam int TUSER_W = 64;
 
   // pipeline timing, in cycles after the key handshake
   localparam int LATENCY = 38;
@@ -89,6 +93,23 @@ package sk_pkg;
     logic [RULE_ID_W-1:0] rule_id;
     logic [15:0]          tag;
   } result_t;
+
+  // result sideband, the low half of TUSER
+  typedef struct packed {
+    logic                  route_hit;
+    logic [RULE_ID_W-1:0]  route_id;
+    logic [NEXT_HOP_W-1:0] next_hop;
+  } route_result_t;
+
+  localparam int ROUTE_RES_W = $bits(route_result_t);
+
+  // per-profile choice of route table by key family
+  typedef struct packed {
+    logic                     ipv6_enable;
+    logic [ROUTE_TABLE_W-1:0] ipv6_table;
+    logic                     ipv4_enable;
+    logic [ROUTE_TABLE_W-1:0] ipv4_table;
+  } route_select_t;
 
   // rule match fields, shared by leaf slots and spill entries
   typedef struct packed {
@@ -354,14 +375,18 @@ package sk_pkg;
     return (depth + tile_depth - 1) / tile_depth;
   endfunction
 
-  // key delay line entry; the root fields are valid from STAGE_ROOT + 1 on
+  // key delay line entry; the root fields are valid from STAGE_ROOT + 1 on.
+  // route is set when the last pipeline walks a route table for the key.
   typedef struct packed {
-    logic                 valid;
-    logic                 bad_key;
-    logic [EPOCH_W-1:0]   epoch;
-    action_t              default_action;
-    action_t              fail_action;
-    key_t                 key;
+    logic                  valid;
+    logic                  bad_key;
+    logic [EPOCH_W-1:0]    epoch;
+    logic                  route;
+    logic [NEXT_HOP_W-1:0] default_next_hop;
+    logic [NEXT_HOP_W-1:0] fail_next_hop;
+    action_t               default_action;
+    action_t               fail_action;
+    key_t                  key;
   } line_t;
 
   typedef struct packed {
@@ -480,15 +505,26 @@ package sk_pkg;
     COMMIT_REGION_BUSY = 4'd2,
     COMMIT_ROWS_PENDING = 4'd3,
     COMMIT_BAD_PROFILE = 4'd4,
-    COMMIT_BAD_MASK    = 4'd5
+    COMMIT_BAD_MASK    = 4'd5,
+    COMMIT_ROUTE_CONFLICT = 4'd6,
+    COMMIT_BAD_TABLE   = 4'd7
   } commit_code_e;
 
+  // a route commit names one route table; profile, mask and spill flag are zero
   typedef struct packed {
-    logic                 valid;
-    logic [PROFILE_W-1:0] profile;
-    logic [MAX_TREES-1:0] tree_mask;
-    logic                 spill;
+    logic                     valid;
+    logic                     route;
+    logic [ROUTE_TABLE_W-1:0] route_table;
+    logic [PROFILE_W-1:0]     profile;
+    logic [MAX_TREES-1:0]     tree_mask;
+    logic                     spill;
   } commit_req_t;
+
+  typedef struct packed {
+    logic                     route;
+    logic [ROUTE_TABLE_W-1:0] route_table;
+    logic [PROFILE_W-1:0]     profile;
+  } commit_query_t;
 
   typedef struct packed {
     logic         valid;
@@ -496,11 +532,13 @@ package sk_pkg;
   } commit_rsp_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic [PROFILE_W-1:0] profile;
-    logic [MAX_TREES-1:0] tree_mask;
-    logic                 spill;
-    logic [EPOCH_W-1:0]   epoch;
+    logic                     valid;
+    logic                     route;
+    logic [ROUTE_TABLE_W-1:0] route_table;
+    logic [PROFILE_W-1:0]     profile;
+    logic [MAX_TREES-1:0]     tree_mask;
+    logic                     spill;
+    logic [EPOCH_W-1:0]       epoch;
   } commit_evt_t;
 
   typedef struct packed {
@@ -511,11 +549,14 @@ package sk_pkg;
     logic [REGION_W-1:0] active_region;
   } desc_state_t;
 
+  // the route form writes the shadow bank of one route table
   typedef struct packed {
-    logic                 valid;
-    logic [PROFILE_W-1:0] profile;
-    logic [TREE_W-1:0]    tree;
-    descriptor_t          descriptor;
+    logic                     valid;
+    logic                     route;
+    logic [ROUTE_TABLE_W-1:0] route_table;
+    logic [PROFILE_W-1:0]     profile;
+    logic [TREE_W-1:0]        tree;
+    descriptor_t              descriptor;
   } desc_write_t;
 
   typedef struct packed {
@@ -528,6 +569,23 @@ package sk_pkg;
     logic    valid;
     action_t action;
   } fail_write_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PROFILE_W-1:0] profile;
+    route_select_t        select;
+  } route_select_write_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [PROFILE_W-1:0]  profile;
+    logic [NEXT_HOP_W-1:0] next_hop;
+  } next_hop_write_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [NEXT_HOP_W-1:0] next_hop;
+  } fail_hop_write_t;
 
   typedef struct packed {
     logic                 valid;
@@ -572,6 +630,8 @@ package sk_pkg;
     logic miss;
     logic uncorrectable;
     logic bad_key;
+    logic route_hit;
+    logic route_miss;
   } result_events_t;
 
   typedef struct packed {
@@ -594,6 +654,7 @@ package sk_pkg;
   localparam logic [15:0] CSR_INT_STATUS = 16'h0020;
   localparam logic [15:0] CSR_INT_ENABLE = 16'h0024;
   localparam logic [15:0] CSR_FAIL_ACTION = 16'h0030;
+  localparam logic [15:0] CSR_FAIL_NEXT_HOP = 16'h0034;
   localparam logic [15:0] CSR_COMMIT = 16'h0040;
   localparam logic [15:0] CSR_COMMIT_STATUS = 16'h0044;
   localparam logic [15:0] CSR_DESC_DATA0 = 16'h0050;
@@ -622,6 +683,12 @@ package sk_pkg;
   localparam logic [15:0] CSR_STATS_BYTES_LO = 16'h040C;
   localparam logic [15:0] CSR_STATS_BYTES_HI = 16'h0410;
   localparam logic [15:0] CSR_STATS_FLAGS = 16'h0414;
+  localparam logic [15:0] CSR_ROUTE_SELECT = 16'h0500;
+  localparam logic [15:0] CSR_DEFAULT_NEXT_HOP = 16'h0600;
+
+  // route forms of DESC_WRITE and COMMIT
+  localparam int CSR_ROUTE_FORM = 31;
+  localparam int CSR_ROUTE_TABLE_LSB = 24;
 
   localparam logic [31:0] ID_VALUE = 32'h534B_0100;
 
@@ -637,10 +704,12 @@ package sk_pkg;
     COUNT_CORRECTED     = 4'd7,
     COUNT_IMAGE_ERRORS  = 4'd8,
     COUNT_COMMIT_REFUSALS = 4'd9,
-    COUNT_LOST_REPORTS  = 4'd10
+    COUNT_LOST_REPORTS  = 4'd10,
+    COUNT_ROUTE_HITS    = 4'd11,
+    COUNT_ROUTE_MISSES  = 4'd12
   } counter_e;
 
-  localparam int COUNTERS = 11;
+  localparam int COUNTERS = 13;
 
   // interrupt status bits
   localparam int INT_COMMIT_REFUSED = 0;
