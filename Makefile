@@ -96,7 +96,8 @@ mutants: $(VENV_STAMP)
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --build $(BUILD)/mutants $(MUTANTS)
 
 mutants-draw:
-	@$(HOST_PYTHON) dv/mutants/draw.py --registered "$(TESTS)" --count $(MUTANT_DRAW)
+	@$(HOST_PYTHON) dv/mutants/draw.py --registered "$(TESTS)" --count $(MUTANT_DRAW) \
+	  $(if $(MUTANT_SINCE),--since $(MUTANT_SINCE))
 
 # protocol models
 model:

@@ -249,6 +249,25 @@ def shuf(items: list[str], count: int, seed: int) -> list[str]:
     return run.stdout.split()
 
 
+# line numbers of the working tree that the diff against a revision adds, by file name
+def changed_lines(rtl: Path, revision: str) -> dict[str, set[int]]:
+    diff = subprocess.run(
+        ["git", "diff", "--unified=0", revision, "--", str(rtl)],
+        check=True, capture_output=True, text=True,
+    ).stdout
+    changed: dict[str, set[int]] = {}
+    name = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            name = Path(line[4:]).name if line[4:] != "/dev/null" else None
+        elif line.startswith("@@") and name is not None:
+            added = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first = int(added.group(1))
+            count = int(added.group(2)) if added.group(2) is not None else 1
+            changed.setdefault(name, set()).update(range(first, first + count))
+    return changed
+
+
 def main() -> int:
     parser = argparse.ArgumentParser(description="draw one-line RTL faults and add them to the table")
     parser.add_argument("--count", type=int, default=30)
@@ -257,6 +276,7 @@ def main() -> int:
     parser.add_argument("--units", type=Path, default=Path("dv/mutants/units.txt"))
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.csv"))
     parser.add_argument("--registered", help="names of the registered tests, to check units.txt")
+    parser.add_argument("--since", help="draw only from lines added or changed since this git revision")
     args = parser.parse_args()
 
     if args.count < 2:
@@ -276,12 +296,16 @@ def main() -> int:
     if unmapped:
         raise SystemExit(f"no unit for {' '.join(unmapped)} in {args.units}")
 
+    changed = changed_lines(args.rtl, args.since) if args.since else None
+
     pools: dict[str, list[str]] = {"control": [], "data": []}
     line_faults: dict[str, list[tuple[str, str]]] = {}
     for name in files:
         lines = (args.rtl / name).read_text().splitlines()
         nxt_names = set(re.findall(r"\b(\w+_nxt)\b", "\n".join(lines)))
         for number in logic_lines(lines):
+            if changed is not None and number not in changed.get(name, ()):
+                continue
             text = lines[number - 1]
             if (f"rtl/{name}", text.strip()) in taken:
                 continue
