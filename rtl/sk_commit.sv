@@ -3,14 +3,16 @@ module sk_commit
 #(
     parameter int PROFILES = 16,
     parameter int TREES = 4,
-    parameter int REGIONS = 32
+    parameter int REGIONS = 32,
+    parameter int ROUTE_TABLES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     input commit_req_t i_commit_req,
-    output logic [PROFILE_W-1:0] o_query_profile,
+    output commit_query_t o_query,
     input desc_state_t i_query_state[MAX_TREES],
+    input logic i_query_route_enabled,
 
     input region_state_e i_state[TREES][REGIONS],
     input logic [TREES-1:0][REGIONS-1:0] i_pending,
@@ -28,12 +30,16 @@ module sk_commit
 );
 
   localparam logic [MAX_TREES-1:0] TREE_BITS = MAX_TREES'((1 << TREES) - 1);
+  localparam logic [MAX_TREES-1:0] LAST_TREE_BIT = MAX_TREES'(1 << (TREES - 1));
 
   commit_req_t request_r;
   commit_req_t evaluate_r;
   logic bad_profile_r;
   logic bad_mask_r;
+  logic bad_table_r;
+  logic [MAX_TREES-1:0] check_mask_r;
   desc_state_t query_r[TREES];
+  logic route_enabled_r;
   commit_rsp_t response_r;
   commit_evt_t point_r;
   commit_evt_t apply_r;
@@ -43,8 +49,12 @@ module sk_commit
   commit_code_e code;
   logic success;
 
-  // descriptor states of the profile, sampled one cycle after the request
-  assign o_query_profile = request_r.profile;
+  // descriptor states of the profile or route table, sampled one cycle after the request
+  assign o_query = '{
+          route: request_r.route,
+          route_table: request_r.route_table,
+          profile: request_r.profile
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -52,18 +62,26 @@ module sk_commit
       evaluate_r <= '0;
       bad_profile_r <= 1'b0;
       bad_mask_r <= 1'b0;
+      bad_table_r <= 1'b0;
+      check_mask_r <= '0;
       for (int t = 0; t < TREES; t++) begin
         query_r[t] <= '0;
       end
+      route_enabled_r <= 1'b0;
     end else begin
       request_r <= i_commit_req;
       evaluate_r <= request_r;
       bad_profile_r <= {1'b0, request_r.profile} >= (PROFILE_W + 1)'(PROFILES);
-      bad_mask_r <= (request_r.tree_mask & ~TREE_BITS) != '0 ||
-          (request_r.tree_mask == '0 && !request_r.spill);
+      bad_mask_r <= !request_r.route && ((request_r.tree_mask & ~TREE_BITS) != '0 ||
+          (request_r.tree_mask == '0 && !request_r.spill));
+      bad_table_r <= request_r.route &&
+          {1'b0, request_r.route_table} >= (ROUTE_TABLE_W + 1)'(ROUTE_TABLES);
+      // a route commit is checked as a tree of the last pipeline
+      check_mask_r <= request_r.route ? LAST_TREE_BIT : request_r.tree_mask;
       for (int t = 0; t < TREES; t++) begin
         query_r[t] <= i_query_state[t];
       end
+      route_enabled_r <= i_query_route_enabled;
     end
   end
 
@@ -72,11 +90,12 @@ module sk_commit
     logic not_armed;
     logic region_busy;
     logic pending;
+    logic conflict;
     not_armed = 1'b0;
     region_busy = 1'b0;
     pending = 1'b0;
     for (int t = 0; t < TREES; t++) begin
-      if (evaluate_r.tree_mask[t]) begin
+      if (check_mask_r[t]) begin
         if (!query_r[t].armed) begin
           not_armed = 1'b1;
         end
@@ -100,7 +119,13 @@ module sk_commit
       end
     end
 
-    if (bad_profile_r) begin
+    // a routing profile may not keep a valid descriptor in the last pipeline
+    conflict = !evaluate_r.route && route_enabled_r && (check_mask_r[TREES-1] ?
+        query_r[TREES-1].shadow_valid : query_r[TREES-1].active_valid);
+
+    if (bad_table_r) begin
+      code = COMMIT_BAD_TABLE;
+    end else if (bad_profile_r) begin
       code = COMMIT_BAD_PROFILE;
     end else if (bad_mask_r) begin
       code = COMMIT_BAD_MASK;
@@ -110,6 +135,8 @@ module sk_commit
       code = COMMIT_REGION_BUSY;
     end else if (pending) begin
       code = COMMIT_ROWS_PENDING;
+    end else if (conflict) begin
+      code = COMMIT_ROUTE_CONFLICT;
     end else begin
       code = COMMIT_OK;
     end
@@ -120,9 +147,9 @@ module sk_commit
 
   always_comb begin
     for (int t = 0; t < TREES; t++) begin
-      o_activate[t] = success && evaluate_r.tree_mask[t] && query_r[t].shadow_valid;
+      o_activate[t] = success && check_mask_r[t] && query_r[t].shadow_valid;
       o_activate_region[t] = query_r[t].shadow_region;
-      o_retire[t] = success && evaluate_r.tree_mask[t] && query_r[t].active_valid;
+      o_retire[t] = success && check_mask_r[t] && query_r[t].active_valid;
       o_retire_region[t] = query_r[t].active_region;
     end
   end
@@ -138,6 +165,8 @@ module sk_commit
       response_r.valid <= evaluate_r.valid;
       response_r.code <= code;
       point_r.valid <= success;
+      point_r.route <= evaluate_r.route;
+      point_r.route_table <= evaluate_r.route_table;
       point_r.profile <= evaluate_r.profile;
       point_r.tree_mask <= evaluate_r.tree_mask;
       point_r.spill <= evaluate_r.spill;
@@ -173,6 +202,23 @@ module sk_commit
 
   a_response_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) response_r.valid |=> !response_r.valid);
+
+  // a route commit carries no profile, mask or spill flag, so only its table acts on it
+  a_route_request_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_req.valid && i_commit_req.route |->
+      i_commit_req.profile == '0 && i_commit_req.tree_mask == '0 && !i_commit_req.spill);
+
+  a_route_last_pipeline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evaluate_r.valid && evaluate_r.route |->
+      ((o_activate | o_retire) & TREES'((1 << (TREES - 1)) - 1)) == '0);
+
+  a_route_codes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evaluate_r.valid |-> evaluate_r.route ?
+      !(code inside {COMMIT_BAD_PROFILE, COMMIT_BAD_MASK, COMMIT_ROUTE_CONFLICT}) :
+      code != COMMIT_BAD_TABLE);
 `endif
 
 endmodule

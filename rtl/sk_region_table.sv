@@ -262,7 +262,13 @@ module sk_region_table
   end
 
   logic unused_apply;
-  assign unused_apply = ^{i_commit_apply.profile, i_commit_apply.tree_mask, i_commit_apply.spill};
+  assign unused_apply = ^{
+    i_commit_apply.route,
+    i_commit_apply.route_table,
+    i_commit_apply.profile,
+    i_commit_apply.tree_mask,
+    i_commit_apply.spill
+  };
 
 `ifndef SYNTHESIS
 

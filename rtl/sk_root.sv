@@ -2,32 +2,41 @@ module sk_root
   import sk_pkg::*;
 #(
     parameter int PROFILES = 16,
-    parameter int TREES = 4
+    parameter int TREES = 4,
+    parameter int ROUTE_TABLES = 4
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // the root fields of the line are filled here
     // verilator lint_off UNUSEDSIGNAL
-    input  line_t                          i_line,
+    input  line_t                                i_line,
     // verilator lint_on UNUSEDSIGNAL
-    output line_t                          o_line,
-    output descriptor_t                    o_desc          [MAX_TREES],
-    output descriptor_t                    o_next_desc     [MAX_TREES],
-    input  desc_write_t                    i_desc_write,
-    input  default_write_t                 i_default_write,
-    input  logic           [PROFILE_W-1:0] i_default_select,
-    output action_t                        o_default_staged,
-    input  fail_write_t                    i_fail_write,
-    output action_t                        o_fail_action,
-    input  commit_evt_t                    i_commit_point,
-    input  commit_evt_t                    i_commit_apply,
-    input  logic           [PROFILE_W-1:0] i_query_profile,
-    output desc_state_t                    o_query_state   [MAX_TREES],
-    output logic           [  EPOCH_W-1:0] o_root_epoch
+    output line_t                                o_line,
+    output descriptor_t                          o_desc               [MAX_TREES],
+    output descriptor_t                          o_next_desc          [MAX_TREES],
+    input  desc_write_t                          i_desc_write,
+    input  default_write_t                       i_default_write,
+    input  logic                [ PROFILE_W-1:0] i_default_select,
+    output action_t                              o_default_staged,
+    input  route_select_write_t                  i_route_select_write,
+    input  next_hop_write_t                      i_next_hop_write,
+    output route_select_t                        o_route_select_staged,
+    output logic                [NEXT_HOP_W-1:0] o_next_hop_staged,
+    input  fail_write_t                          i_fail_write,
+    output action_t                              o_fail_action,
+    input  fail_hop_write_t                      i_fail_hop_write,
+    output logic                [NEXT_HOP_W-1:0] o_fail_next_hop,
+    input  commit_evt_t                          i_commit_point,
+    input  commit_evt_t                          i_commit_apply,
+    input  commit_query_t                        i_query,
+    output desc_state_t                          o_query_state        [MAX_TREES],
+    output logic                                 o_query_route_enabled,
+    output logic                [   EPOCH_W-1:0] o_root_epoch
 );
 
   localparam int BANKS = 2;
   localparam int PROFILE_INDEX_W = (PROFILES > 1) ? $clog2(PROFILES) : 1;
+  localparam int LAST_TREE = TREES - 1;
 
   descriptor_t desc_r[PROFILES][TREES][BANKS];
   logic [BANKS-1:0] desc_valid_r[PROFILES][TREES];
@@ -41,17 +50,33 @@ module sk_root
   logic fail_apply_r;
   logic [EPOCH_W-1:0] root_epoch_r;
 
+  // route tables and the per-profile route state
+  descriptor_t route_desc_r[ROUTE_TABLES][BANKS];
+  logic [BANKS-1:0] route_valid_r[ROUTE_TABLES];
+  logic [ROUTE_TABLES-1:0] route_arch_select_r;
+  logic [ROUTE_TABLES-1:0] route_root_select_r;
+  logic [ROUTE_TABLES-1:0] route_armed_r;
+  route_select_t route_staged_r[PROFILES];
+  route_select_t route_current_r[PROFILES];
+  logic [NEXT_HOP_W-1:0] hop_staged_r[PROFILES];
+  logic [NEXT_HOP_W-1:0] hop_current_r[PROFILES];
+  logic [NEXT_HOP_W-1:0] fail_hop_arch_r;
+  logic [NEXT_HOP_W-1:0] fail_hop_root_r;
+  logic fail_hop_apply_r;
+
   // profile and tree decode of the control inputs
   logic [TREES-1:0] desc_write_hit[PROFILES];
   logic [TREES-1:0] point_hit[PROFILES];
   logic [TREES-1:0] apply_hit[PROFILES];
   logic default_write_hit[PROFILES];
   logic default_apply_hit[PROFILES];
+  logic route_select_write_hit[PROFILES];
+  logic next_hop_write_hit[PROFILES];
 
   always_comb begin
     for (int profile = 0; profile < PROFILES; profile++) begin
       for (int tree = 0; tree < TREES; tree++) begin
-        desc_write_hit[profile][tree] = i_desc_write.valid &&
+        desc_write_hit[profile][tree] = i_desc_write.valid && !i_desc_write.route &&
             32'(i_desc_write.profile) == profile && 32'(i_desc_write.tree) == tree;
         point_hit[profile][tree] = i_commit_point.valid &&
             32'(i_commit_point.profile) == profile && i_commit_point.tree_mask[tree];
@@ -59,7 +84,28 @@ module sk_root
             32'(i_commit_apply.profile) == profile && i_commit_apply.tree_mask[tree];
       end
       default_write_hit[profile] = i_default_write.valid && 32'(i_default_write.profile) == profile;
-      default_apply_hit[profile] = i_commit_apply.valid && 32'(i_commit_apply.profile) == profile;
+      default_apply_hit[profile] = i_commit_apply.valid && !i_commit_apply.route &&
+          32'(i_commit_apply.profile) == profile;
+      route_select_write_hit[profile] = i_route_select_write.valid &&
+          32'(i_route_select_write.profile) == profile;
+      next_hop_write_hit[profile] = i_next_hop_write.valid &&
+          32'(i_next_hop_write.profile) == profile;
+    end
+  end
+
+  // table decode
+  logic [ROUTE_TABLES-1:0] route_write_hit;
+  logic [ROUTE_TABLES-1:0] route_point_hit;
+  logic [ROUTE_TABLES-1:0] route_apply_hit;
+
+  always_comb begin
+    for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+      route_write_hit[table_index] = i_desc_write.valid && i_desc_write.route &&
+          32'(i_desc_write.route_table) == table_index;
+      route_point_hit[table_index] = i_commit_point.valid && i_commit_point.route &&
+          32'(i_commit_point.route_table) == table_index;
+      route_apply_hit[table_index] = i_commit_apply.valid && i_commit_apply.route &&
+          32'(i_commit_apply.route_table) == table_index;
     end
   end
 
@@ -150,12 +196,94 @@ module sk_root
 
   assign o_root_epoch = root_epoch_r;
 
+  // route descriptor banks, written only in the shadow bank
+  always_ff @(posedge i_clk) begin
+    for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (route_write_hit[table_index] && 32'(!route_arch_select_r[table_index]) == bank) begin
+          route_desc_r[table_index][bank] <= i_desc_write.descriptor;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (!i_rst_n) begin
+          route_valid_r[table_index][bank] <= 1'b0;
+        end else if (route_write_hit[table_index] &&
+                     32'(!route_arch_select_r[table_index]) == bank) begin
+          route_valid_r[table_index][bank] <= i_desc_write.descriptor.valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      route_arch_select_r <= '0;
+      route_root_select_r <= '0;
+      route_armed_r <= '0;
+    end else begin
+      route_arch_select_r <= route_arch_select_r ^ route_point_hit;
+      route_root_select_r <= (route_root_select_r & ~route_apply_hit) |
+          (route_arch_select_r & route_apply_hit);
+      route_armed_r <= (route_armed_r | route_write_hit) & ~route_point_hit;
+    end
+  end
+
+  // route selects and default next hops, made current by a profile commit
+  always_ff @(posedge i_clk) begin
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      if (!i_rst_n) begin
+        route_staged_r[profile]  <= '0;
+        route_current_r[profile] <= '0;
+        hop_staged_r[profile]    <= '0;
+        hop_current_r[profile]   <= '0;
+      end else begin
+        if (route_select_write_hit[profile]) route_staged_r[profile] <= i_route_select_write.select;
+        if (next_hop_write_hit[profile]) hop_staged_r[profile] <= i_next_hop_write.next_hop;
+        if (default_apply_hit[profile]) begin
+          route_current_r[profile] <= route_staged_r[profile];
+          hop_current_r[profile]   <= hop_staged_r[profile];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_route_select_staged = '0;
+    o_next_hop_staged = '0;
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      if (32'(i_default_select) == profile) begin
+        o_route_select_staged = route_staged_r[profile];
+        o_next_hop_staged = hop_staged_r[profile];
+      end
+    end
+  end
+
+  // fail next hop, root copy one cycle behind
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_hop_arch_r  <= '0;
+      fail_hop_root_r  <= '0;
+      fail_hop_apply_r <= 1'b0;
+    end else begin
+      if (i_fail_hop_write.valid) fail_hop_arch_r <= i_fail_hop_write.next_hop;
+      fail_hop_apply_r <= i_fail_hop_write.valid;
+      if (fail_hop_apply_r) fail_hop_root_r <= fail_hop_arch_r;
+    end
+  end
+
+  assign o_fail_next_hop = fail_hop_arch_r;
+
   // register queries against the architectural select
   always_comb begin
     for (int tree = 0; tree < MAX_TREES; tree++) o_query_state[tree] = '0;
     for (int profile = 0; profile < PROFILES; profile++) begin
       for (int tree = 0; tree < TREES; tree++) begin
-        if (32'(i_query_profile) == profile) begin
+        if (32'(i_query.profile) == profile) begin
           o_query_state[tree].armed = armed_r[profile][tree];
           o_query_state[tree].shadow_valid =
               desc_valid_r[profile][tree][!arch_select_r[profile][tree]];
@@ -166,6 +294,34 @@ module sk_root
           o_query_state[tree].active_region =
               desc_r[profile][tree][arch_select_r[profile][tree]].region;
         end
+      end
+    end
+
+    // a route commit checks its table in place of the last pipeline's tree
+    if (i_query.route) begin
+      o_query_state[LAST_TREE] = '0;
+      for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+        if (32'(i_query.route_table) == table_index) begin
+          o_query_state[LAST_TREE].armed = route_armed_r[table_index];
+          o_query_state[LAST_TREE].shadow_valid =
+              route_valid_r[table_index][!route_arch_select_r[table_index]];
+          o_query_state[LAST_TREE].shadow_region =
+              route_desc_r[table_index][!route_arch_select_r[table_index]].region;
+          o_query_state[LAST_TREE].active_valid =
+              route_valid_r[table_index][route_arch_select_r[table_index]];
+          o_query_state[LAST_TREE].active_region =
+              route_desc_r[table_index][route_arch_select_r[table_index]].region;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_query_route_enabled = 1'b0;
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      if (32'(i_query.profile) == profile) begin
+        o_query_route_enabled = route_staged_r[profile].ipv4_enable ||
+            route_staged_r[profile].ipv6_enable;
       end
     end
   end
@@ -195,6 +351,58 @@ module sk_root
 
   assign sample_lookup = i_line.valid && !i_line.bad_key;
 
+  // The table of each profile for the key's family is decoded to one-hot from registered state
+  // alone, so the table choice adds only an and-or behind the profile mux.
+  descriptor_t route_visible[ROUTE_TABLES];
+  logic [ROUTE_TABLES-1:0] family_tables[PROFILES];
+  logic [PROFILES-1:0] profile_routes;
+
+  always_comb begin
+    for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+      route_visible[table_index] = route_desc_r[table_index][route_root_select_r[table_index]];
+      route_visible[table_index].valid =
+          route_valid_r[table_index][route_root_select_r[table_index]];
+    end
+  end
+
+  always_comb begin
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      profile_routes[profile] = route_current_r[profile].ipv4_enable ||
+          route_current_r[profile].ipv6_enable;
+      for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+        family_tables[profile][table_index] = i_line.key.ipv4 ?
+            route_current_r[profile].ipv4_enable &&
+            32'(route_current_r[profile].ipv4_table) == table_index :
+            route_current_r[profile].ipv6_enable &&
+            32'(route_current_r[profile].ipv6_table) == table_index;
+      end
+    end
+  end
+
+  logic sample_route;
+  logic [ROUTE_TABLES-1:0] sample_tables;
+  descriptor_t route_desc;
+  descriptor_t sample_desc[MAX_TREES];
+
+  assign sample_route  = profile_routes[sample_profile];
+  assign sample_tables = family_tables[sample_profile];
+
+  // an enabled family with no table leaves the descriptor invalid, so the pipeline misses
+  always_comb begin
+    route_desc = '0;
+    for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+      route_desc = route_desc | ({DESC_W{sample_tables[table_index]}} & route_visible[table_index]);
+    end
+  end
+
+  always_comb begin
+    for (int tree = 0; tree < MAX_TREES; tree++) begin
+      sample_desc[tree] = '0;
+      if (tree < TREES) sample_desc[tree] = visible_desc[sample_profile][tree];
+    end
+    if (sample_route) sample_desc[LAST_TREE] = route_desc;
+  end
+
   line_t sampled_line;
   logic line3_valid_r;
   line_t line3_r;
@@ -209,6 +417,9 @@ module sk_root
   always_comb begin
     sampled_line = i_line;
     sampled_line.epoch = root_epoch_r;
+    sampled_line.route = sample_lookup && sample_route;
+    sampled_line.default_next_hop = hop_current_r[sample_profile];
+    sampled_line.fail_next_hop = fail_hop_root_r;
     sampled_line.default_action = default_current_r[sample_profile];
     sampled_line.fail_action = fail_root_r;
   end
@@ -222,7 +433,7 @@ module sk_root
       if (!i_rst_n || tree >= TREES) begin
         desc3_valid_r[tree] <= 1'b0;
       end else begin
-        desc3_valid_r[tree] <= sample_lookup && visible_desc[sample_profile][tree].valid;
+        desc3_valid_r[tree] <= sample_lookup && sample_desc[tree].valid;
       end
     end
   end
@@ -232,7 +443,7 @@ module sk_root
       if (tree >= TREES) begin
         desc3_r[tree] <= '0;
       end else if (sample_lookup) begin
-        desc3_r[tree] <= visible_desc[sample_profile][tree];
+        desc3_r[tree] <= sample_desc[tree];
       end
     end
   end
@@ -240,11 +451,8 @@ module sk_root
   // descriptors of the next cycle, for the cut-0 maintenance grants
   always_comb begin
     for (int tree = 0; tree < MAX_TREES; tree++) begin
-      o_next_desc[tree] = '0;
-      if (tree < TREES) begin
-        o_next_desc[tree] = visible_desc[sample_profile][tree];
-        o_next_desc[tree].valid = sample_lookup && visible_desc[sample_profile][tree].valid;
-      end
+      o_next_desc[tree] = sample_desc[tree];
+      o_next_desc[tree].valid = sample_lookup && sample_desc[tree].valid;
     end
   end
 
@@ -306,6 +514,146 @@ module sk_root
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_desc[tree].valid |-> o_line.valid && !o_line.bad_key);
   end
+
+  a_fail_hop_lags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n, 2
+  ) && $past(
+      i_fail_hop_write.valid, 2
+  ) |-> fail_hop_root_r == $past(
+      i_fail_hop_write.next_hop, 2
+  ));
+
+  // the control registers refuse table numbers past the build
+  a_route_write_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_desc_write.valid && i_desc_write.route |-> 32'(i_desc_write.route_table) < ROUTE_TABLES);
+
+  a_route_select_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_route_select_write.valid |->
+      (!i_route_select_write.select.ipv4_enable ||
+       32'(i_route_select_write.select.ipv4_table) < ROUTE_TABLES) &&
+      (!i_route_select_write.select.ipv6_enable ||
+       32'(i_route_select_write.select.ipv6_table) < ROUTE_TABLES));
+
+  a_route_point_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_point.valid && i_commit_point.route |->
+      32'(i_commit_point.route_table) < ROUTE_TABLES && i_commit_point.profile == '0 &&
+      i_commit_point.tree_mask == '0 && !i_commit_point.spill);
+
+  // reference route selects kept from the commit points alone
+  logic [ROUTE_TABLES-1:0] reference_tables_r;
+  logic [ROUTE_TABLES-1:0] reference_tables_delayed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reference_tables_r <= '0;
+      reference_tables_delayed_r <= '0;
+    end else begin
+      for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+        if (i_commit_point.valid && i_commit_point.route &&
+            32'(i_commit_point.route_table) == table_index) begin
+          reference_tables_r[table_index] <= !reference_tables_r[table_index];
+        end
+      end
+      reference_tables_delayed_r <= reference_tables_r;
+    end
+  end
+
+  a_route_arch_version :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) route_arch_select_r == reference_tables_r);
+
+  a_route_sample_version :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      route_root_select_r == reference_tables_delayed_r);
+
+  a_route_no_write_to_visible_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (route_write_hit & ~(route_arch_select_r ^ route_root_select_r)) == route_write_hit);
+
+  // the last pipeline's sample again, by plain indexing
+  descriptor_t reference_last;
+  logic reference_route;
+
+  always_comb begin
+    route_select_t select;
+    logic enable;
+    logic [ROUTE_TABLE_W-1:0] table_number;
+    select = route_current_r[sample_profile];
+    enable = i_line.key.ipv4 ? select.ipv4_enable : select.ipv6_enable;
+    table_number = i_line.key.ipv4 ? select.ipv4_table : select.ipv6_table;
+    reference_route = select.ipv4_enable || select.ipv6_enable;
+    reference_last = visible_desc[sample_profile][LAST_TREE];
+    if (reference_route) begin
+      reference_last = '0;
+      for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
+        if (enable && 32'(table_number) == table_index) begin
+          reference_last = route_desc_r[table_index][route_root_select_r[table_index]];
+          reference_last.valid = route_valid_r[table_index][route_root_select_r[table_index]];
+        end
+      end
+    end
+  end
+
+  logic sample_check_r;
+  logic reference_route_r;
+  descriptor_t reference_last_r;
+
+  always_ff @(posedge i_clk) begin
+    sample_check_r <= i_rst_n && sample_lookup;
+    reference_route_r <= reference_route;
+    reference_last_r <= reference_last;
+  end
+
+  // banks never written hold unknown fields, so only a valid descriptor is compared whole
+  a_route_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sample_check_r |-> o_line.route == reference_route_r &&
+      o_desc[LAST_TREE].valid == reference_last_r.valid &&
+      (!o_desc[LAST_TREE].valid || o_desc[LAST_TREE] == reference_last_r));
+
+  a_route_only_looked_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_line.valid && o_line.route |-> !o_line.bad_key);
+
+  // a route commit leaves every profile's selects, actions and next hops alone
+  localparam int CURRENT_W = $bits(action_t) + $bits(route_select_t) + NEXT_HOP_W;
+
+  logic [PROFILES-1:0][TREES-1:0] arch_packed;
+  logic [PROFILES-1:0][TREES-1:0] root_packed;
+  logic [PROFILES-1:0][CURRENT_W-1:0] current_packed;
+
+  always_comb begin
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      arch_packed[profile] = arch_select_r[profile];
+      root_packed[profile] = root_select_r[profile];
+      current_packed[profile] = {
+        default_current_r[profile], route_current_r[profile], hop_current_r[profile]
+      };
+    end
+  end
+
+  a_route_point_keeps_profiles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_commit_point.valid && i_commit_point.route
+  ) |-> arch_packed == $past(
+      arch_packed
+  ));
+
+  a_route_apply_keeps_profiles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_commit_apply.valid && i_commit_apply.route
+  ) |-> root_packed == $past(
+      root_packed
+  ) && current_packed == $past(
+      current_packed
+  ));
 `endif
 
 endmodule

@@ -5,7 +5,8 @@ module sk_update
     parameter int TREES = 4,
     parameter int LEAF_SIZE = 8,
     parameter int RULES = 32768,
-    parameter int REGIONS = 2 * PROFILES
+    parameter int REGIONS = 2 * PROFILES,
+    parameter int ROUTE_TABLES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -65,8 +66,9 @@ module sk_update
     output commit_rsp_t o_commit_rsp,
     output commit_evt_t o_commit_point,
     output commit_evt_t o_commit_apply,
-    output logic [PROFILE_W-1:0] o_query_profile,
+    output commit_query_t o_query,
     input desc_state_t i_query_state[MAX_TREES],
+    input logic i_query_route_enabled,
 
     input bounds_write_t i_bounds_write,
     output logic o_bounds_done,
@@ -206,13 +208,15 @@ module sk_update
   sk_commit #(
       .PROFILES(PROFILES),
       .TREES(TREES),
-      .REGIONS(REGIONS)
+      .REGIONS(REGIONS),
+      .ROUTE_TABLES(ROUTE_TABLES)
   ) u_commit (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_commit_req(i_commit_req),
-      .o_query_profile(o_query_profile),
+      .o_query(o_query),
       .i_query_state(i_query_state),
+      .i_query_route_enabled(i_query_route_enabled),
       .i_state(state),
       .i_pending(commit_pending),
       .o_evaluate(commit_evaluate),

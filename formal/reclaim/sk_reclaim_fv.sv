@@ -58,8 +58,9 @@ module sk_reclaim_fv
   commit_evt_t commit_point;
   commit_evt_t commit_apply;
   commit_rsp_t commit_rsp;
-  logic [PROFILE_W-1:0] query_profile;
+  commit_query_t query;
   desc_state_t query_state[MAX_TREES];
+  logic query_route_enabled;
   action_t default_staged;
   action_t fail_action;
 
@@ -69,6 +70,7 @@ module sk_reclaim_fv
     desc_write.profile = i_desc_profile;
     desc_write.descriptor.region = i_desc_region;
     desc_write.descriptor.valid = i_desc_present;
+    commit_req = '0;
     commit_req.valid = i_commit;
     commit_req.profile = i_commit_profile;
     commit_req.tree_mask = i_commit_mask;
@@ -76,25 +78,33 @@ module sk_reclaim_fv
   end
 
   sk_root #(
-      .PROFILES(PROFILES),
-      .TREES   (TREES)
+      .PROFILES    (PROFILES),
+      .TREES       (TREES),
+      .ROUTE_TABLES(1)
   ) u_root (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_line          (line2),
-      .o_line          (line3),
-      .o_desc          (root_desc),
-      .i_desc_write    (desc_write),
-      .i_default_write ('0),
-      .i_default_select('0),
-      .o_default_staged(default_staged),
-      .i_fail_write    ('0),
-      .o_fail_action   (fail_action),
-      .i_commit_point  (commit_point),
-      .i_commit_apply  (commit_apply),
-      .i_query_profile (query_profile),
-      .o_query_state   (query_state),
-      .o_root_epoch    (root_epoch)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_line               (line2),
+      .o_line               (line3),
+      .o_desc               (root_desc),
+      .i_desc_write         (desc_write),
+      .i_default_write      ('0),
+      .i_default_select     ('0),
+      .o_default_staged     (default_staged),
+      .i_route_select_write ('0),
+      .i_next_hop_write     ('0),
+      .o_route_select_staged(),
+      .o_next_hop_staged    (),
+      .i_fail_write         ('0),
+      .o_fail_action        (fail_action),
+      .i_fail_hop_write     ('0),
+      .o_fail_next_hop      (),
+      .i_commit_point       (commit_point),
+      .i_commit_apply       (commit_apply),
+      .i_query              (query),
+      .o_query_state        (query_state),
+      .o_query_route_enabled(query_route_enabled),
+      .o_root_epoch         (root_epoch)
   );
 
   sk_keyline u_keyline (
@@ -156,26 +166,28 @@ module sk_reclaim_fv
   );
 
   sk_commit #(
-      .PROFILES(PROFILES),
-      .TREES   (TREES),
-      .REGIONS (REGIONS)
+      .PROFILES    (PROFILES),
+      .TREES       (TREES),
+      .REGIONS     (REGIONS),
+      .ROUTE_TABLES(1)
   ) u_commit (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_commit_req     (commit_req),
-      .o_query_profile  (query_profile),
-      .i_query_state    (query_state),
-      .i_state          (state),
-      .i_pending        (pending),
-      .o_evaluate       (commit_evaluate),
-      .o_activate       (activate),
-      .o_activate_region(activate_region),
-      .o_retire         (retire),
-      .o_retire_region  (retire_region),
-      .o_commit_rsp     (commit_rsp),
-      .o_commit_point   (commit_point),
-      .o_commit_apply   (commit_apply),
-      .o_epoch          (commit_epoch)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_commit_req         (commit_req),
+      .o_query              (query),
+      .i_query_state        (query_state),
+      .i_query_route_enabled(query_route_enabled),
+      .i_state              (state),
+      .i_pending            (pending),
+      .o_evaluate           (commit_evaluate),
+      .o_activate           (activate),
+      .o_activate_region    (activate_region),
+      .o_retire             (retire),
+      .o_retire_region      (retire_region),
+      .o_commit_rsp         (commit_rsp),
+      .o_commit_point       (commit_point),
+      .o_commit_apply       (commit_apply),
+      .o_epoch              (commit_epoch)
   );
 
   always_comb begin
@@ -485,6 +497,23 @@ module sk_reclaim_fv
 
   a_descriptors :
   assert property (@(posedge i_clk) !i_rst_n || &profile_ok && unique_ok && query_ok);
+
+  // route commits and route selects are tied off in this harness
+  logic route_idle;
+
+  always_comb begin
+    route_idle = !u_commit.request_r.route && !u_commit.evaluate_r.route &&
+        !u_commit.point_r.route && !u_commit.apply_r.route && !u_commit.route_enabled_r &&
+        !u_commit.bad_table_r && u_commit.check_mask_r == u_commit.evaluate_r.tree_mask;
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      if (u_root.route_staged_r[profile] != '0 || u_root.route_current_r[profile] != '0) begin
+        route_idle = 1'b0;
+      end
+    end
+  end
+
+  a_route_idle :
+  assert property (@(posedge i_clk) !i_rst_n || route_idle);
 
 `ifdef FORMAL
   logic started_r = 1'b0;

@@ -5,7 +5,8 @@ module sk_update_tb
     parameter int TREES = 2,
     parameter int LEAF_SIZE = 4,
     parameter int RULES = 1024,
-    parameter int REGIONS = 4
+    parameter int REGIONS = 4,
+    parameter int ROUTE_TABLES = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -61,6 +62,8 @@ module sk_update_tb
     output logic o_inj_taken,
 
     input logic i_commit_valid,
+    input logic i_commit_route,
+    input logic [ROUTE_TABLE_W-1:0] i_commit_table,
     input logic [PROFILE_W-1:0] i_commit_profile,
     input logic [MAX_TREES-1:0] i_commit_mask,
     input logic i_commit_spill,
@@ -68,8 +71,11 @@ module sk_update_tb
     output logic [3:0] o_commit_rsp_code,
     output logic [$bits(commit_evt_t)-1:0] o_commit_point,
     output logic [$bits(commit_evt_t)-1:0] o_commit_apply,
+    output logic o_query_route,
+    output logic [ROUTE_TABLE_W-1:0] o_query_table,
     output logic [PROFILE_W-1:0] o_query_profile,
     input logic [MAX_TREES*$bits(desc_state_t)-1:0] i_query_state,
+    input logic i_query_route_enabled,
 
     input logic i_bounds_valid,
     input logic [TREE_W-1:0] i_bounds_pipeline,
@@ -101,6 +107,7 @@ module sk_update_tb
   commit_rsp_t commit_rsp;
   commit_evt_t commit_point;
   commit_evt_t commit_apply;
+  commit_query_t query;
   desc_state_t query_state[MAX_TREES];
   bounds_t region_bounds;
   region_state_e region_state;
@@ -139,7 +146,8 @@ module sk_update_tb
       .TREES(TREES),
       .LEAF_SIZE(LEAF_SIZE),
       .RULES(RULES),
-      .REGIONS(REGIONS)
+      .REGIONS(REGIONS),
+      .ROUTE_TABLES(ROUTE_TABLES)
   ) u_update (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -198,6 +206,8 @@ module sk_update_tb
       .i_commit_req(
       '{
           valid: i_commit_valid,
+          route: i_commit_route,
+          route_table: i_commit_table,
           profile: i_commit_profile,
           tree_mask: i_commit_mask,
           spill: i_commit_spill
@@ -206,8 +216,9 @@ module sk_update_tb
       .o_commit_rsp(commit_rsp),
       .o_commit_point(commit_point),
       .o_commit_apply(commit_apply),
-      .o_query_profile(o_query_profile),
+      .o_query(query),
       .i_query_state(query_state),
+      .i_query_route_enabled(i_query_route_enabled),
       .i_bounds_write(
       '{
           valid: i_bounds_valid,
@@ -235,6 +246,9 @@ module sk_update_tb
   assign o_commit_rsp_code = commit_rsp.code;
   assign o_commit_point = commit_point;
   assign o_commit_apply = commit_apply;
+  assign o_query_route = query.route;
+  assign o_query_table = query.route_table;
+  assign o_query_profile = query.profile;
   assign o_region_bounds = region_bounds;
   assign o_region_state = region_state;
 

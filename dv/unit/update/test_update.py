@@ -34,7 +34,7 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 def parameters(dut):
     return {name.lower(): int(getattr(dut, name).value)
-            for name in ("PROFILES", "TREES", "LEAF_SIZE", "RULES", "REGIONS")}
+            for name in ("PROFILES", "TREES", "LEAF_SIZE", "RULES", "REGIONS", "ROUTE_TABLES")}
 
 
 async def new_bench(dut, salt):

@@ -33,6 +33,9 @@ from update_model import (
 CLOCK_NS = 10
 MEMS = MAX_TREES * TREE_MEMS + 1
 DESC_BITS = 17
+MAX_ROUTE_TABLES = 16
+# commit event fields: valid, route, table, profile, tree mask, spill flag, epoch
+EVENT_VALID = 1 << 24
 LAST_READ_STAGE = 34
 FIRST_DRAIN_STAGE = 3
 ROOT_STAGE = 2
@@ -146,14 +149,15 @@ class KeyLine:
 
 
 class Bench:
-    def __init__(self, dut, profiles, trees, leaf_size, rules, regions, seed=1):
+    def __init__(self, dut, profiles, trees, leaf_size, rules, regions, route_tables, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
         self.profiles = profiles
         self.trees = trees
         self.leaf_size = leaf_size
         self.regions = regions
-        self.model = UpdateModel(profiles, trees, leaf_size, rules, regions)
+        self.route_tables = route_tables
+        self.model = UpdateModel(profiles, trees, leaf_size, rules, regions, route_tables)
         self.keys = KeyLine()
         self.now = 0
         self.rst_n = 0
@@ -171,11 +175,17 @@ class Bench:
         self.force_valids = False
         self.region_sweep = True
         self.region_select = (0, 0, 0)
-        # emulated root descriptor states, per profile and tree
-        self.desc = [[self.empty_desc() for _ in range(MAX_TREES)] for _ in range(profiles)]
+        self.reset_root()
         self.reset_traffic()
         self.stats = {"bursts": 0, "rows": 0, "b": 0, "commits": 0, "errors": 0, "scrub_grants": 0,
                       "aw_held_cycles": 0, "scrub_waits": 0, "credit_waits": 0, "injections": 0}
+
+    def reset_root(self):
+        """Emulated root: descriptor states per profile and tree and per route table, and
+        whether each profile's staged route select enables a table."""
+        self.desc = [[self.empty_desc() for _ in range(MAX_TREES)] for _ in range(self.profiles)]
+        self.route_desc = [self.empty_desc() for _ in range(MAX_ROUTE_TABLES)]
+        self.route_enabled = [0] * self.profiles
 
     @staticmethod
     def empty_desc():
@@ -231,7 +241,8 @@ class Bench:
 
     async def start(self):
         for name in ("i_rst_n", "i_init_done", "i_img_awvalid", "i_img_wvalid", "i_img_arvalid",
-                     "i_commit_valid", "i_bounds_valid", "i_img_awid", "i_img_awaddr", "i_img_awlen", "i_img_awsize",
+                     "i_commit_valid", "i_commit_route", "i_commit_table", "i_query_route_enabled",
+                     "i_bounds_valid", "i_img_awid", "i_img_awaddr", "i_img_awlen", "i_img_awsize",
                      "i_img_awburst", "i_img_wdata", "i_img_wstrb", "i_img_wlast", "i_img_arid",
                      "i_img_arlen", "i_commit_profile", "i_commit_mask", "i_commit_spill",
                      "i_bounds_pipeline", "i_bounds_region", "i_bounds_mem", "i_bounds_first",
@@ -247,7 +258,7 @@ class Bench:
         self.init_done = 0
         self.model.reset()
         self.keys.reset()
-        self.desc = [[self.empty_desc() for _ in range(MAX_TREES)] for _ in range(self.profiles)]
+        self.reset_root()
         self.reset_traffic()
         for _ in range(cycles):
             await self.step()
@@ -307,7 +318,11 @@ class Bench:
         self.ar_queue.append((arid, length))
 
     def commit(self, profile, mask, spill=0):
-        self.commit_next = (profile, mask, spill)
+        self.commit_next = (profile, mask, spill, 0, 0)
+
+    def route_commit(self, table):
+        """A route commit carries profile 0, an empty mask and no spill flag."""
+        self.commit_next = (0, 0, 0, 1, table)
 
     def bounds(self, pipeline, region, mem, first, last):
         self.bounds_next = (pipeline, region, mem, first, last)
@@ -318,8 +333,22 @@ class Bench:
         desc["shadow_valid"] = valid
         desc["shadow_region"] = region
 
+    def arm_route(self, table, region, valid=1):
+        """A route-form descriptor write into the table's shadow bank."""
+        desc = self.route_desc[table]
+        desc["armed"] = 1
+        desc["shadow_valid"] = valid
+        desc["shadow_region"] = region
+
     async def commit_and_wait(self, profile, mask, spill=0):
         self.commit(profile, mask, spill)
+        return await self.wait_commit()
+
+    async def route_commit_and_wait(self, table):
+        self.route_commit(table)
+        return await self.wait_commit()
+
+    async def wait_commit(self):
         count = len(self.commit_results)
         await self.run_until(lambda: len(self.commit_results) > count, 12, "commit response")
         return self.commit_results[-1][1]
@@ -330,15 +359,22 @@ class Bench:
         await self.run_until(lambda: len(self.bounds_results) > count, 10, "bounds done")
         return self.bounds_results[-1]
 
-    def encode_desc(self, profile):
+    def query_view(self, profile, route=0, table=0):
+        """Descriptor states the root returns for a query, a route table in the last pipeline."""
+        if profile < self.profiles:
+            view = [dict(d) for d in self.desc[profile]]
+        else:
+            view = [self.empty_desc() for _ in range(MAX_TREES)]
+        if route:
+            view[self.trees - 1] = dict(self.route_desc[table]) if table < self.route_tables else \
+                self.empty_desc()
+        return view
+
+    def encode_desc(self, view):
         value = 0
-        for tree in range(MAX_TREES):
-            if profile < self.profiles:
-                d = self.desc[profile][tree]
-                word = (d["armed"] << 16 | d["shadow_valid"] << 15 | d["shadow_region"] << 8 |
-                        d["active_valid"] << 7 | d["active_region"])
-            else:
-                word = 0
+        for tree, d in enumerate(view):
+            word = (d["armed"] << 16 | d["shadow_valid"] << 15 | d["shadow_region"] << 8 |
+                    d["active_valid"] << 7 | d["active_region"])
             value |= word << (DESC_BITS * tree)
         return value
 
@@ -434,7 +470,7 @@ class Bench:
         # the control port sends no commit until two cycles after the previous commit point
         if self.commit_after_b is not None and len(self.b_cycles) == self.commit_after_b[3] and \
                 self.b_cycles[-1] == self.now - 1:
-            self.commit_next = self.commit_after_b[:3]
+            self.commit_next = self.commit_after_b[:3] + (0, 0)
             self.commit_after_b = None
         commit = None
         if self.commit_next is not None and self.rst_n and self.now >= self.commit_allowed:
@@ -442,9 +478,8 @@ class Bench:
             self.commit_next = None
         self.drive("i_commit_valid", int(commit is not None))
         if commit is not None:
-            self.drive("i_commit_profile", commit[0])
-            self.drive("i_commit_mask", commit[1])
-            self.drive("i_commit_spill", commit[2])
+            for name, value in zip(("profile", "mask", "spill", "route", "table"), commit):
+                self.drive(f"i_commit_{name}", value)
         bounds = self.bounds_next if self.rst_n else None
         self.bounds_next = None
         self.drive("i_bounds_valid", int(bounds is not None))
@@ -466,8 +501,11 @@ class Bench:
             self.drive("i_img_wvalid", 1)
             self.drive("i_img_arvalid", 1)
 
-        query_profile = int(dut.o_query_profile.value)
-        self.drive("i_query_state", self.encode_desc(query_profile))
+        query = tuple(int(getattr(dut, f"o_query_{name}").value)
+                      for name in ("profile", "route", "table"))
+        self.drive("i_query_state", self.encode_desc(self.query_view(*query)))
+        self.drive("i_query_route_enabled",
+                   self.route_enabled[query[0]] if query[0] < self.profiles else 0)
 
         self.keys.step(self.now, rng)
         drain = self.drain_override if self.drain_override is not None else self.keys.drain(self.now)
@@ -512,9 +550,10 @@ class Bench:
         point = int(dut.o_commit_point.value)
         apply = int(dut.o_commit_apply.value)
         if commit is not None:
-            descriptors = [dict(d) for d in self.desc[commit[0]]] if commit[0] < self.profiles else \
-                [self.empty_desc() for _ in range(MAX_TREES)]
-            model.commit_request(*commit, now, descriptors)
+            profile, mask, spill, route, table = commit
+            enabled = self.route_enabled[profile] if profile < self.profiles else 0
+            model.commit_request(profile, mask, spill, now, self.query_view(profile, route, table),
+                                 route, table, enabled)
             self.commit_requests.append(now)
         if int(dut.o_commit_rsp_valid.value):
             code = int(dut.o_commit_rsp_code.value)
@@ -524,23 +563,24 @@ class Bench:
             self.commit_allowed = now + 2
             self.stats["commits"] += 1
             if event is None:
-                if point >> 19:
+                if point & EVENT_VALID:
                     raise CheckError(f"commit point with a refused commit at cycle {now}")
             else:
-                expected = (1 << 19 | event["profile"] << 13 | event["mask"] << 9 |
+                expected = (EVENT_VALID | event["route"] << 23 | event["table"] << 19 |
+                            event["profile"] << 13 | event["mask"] << 9 |
                             int(event["spill"]) << 8 | event["epoch"])
                 if point != expected:
                     raise CheckError(f"commit point {point:#x}, expected {expected:#x}")
                 self.expected_apply = (now + 1, expected)
                 self.root_commit(pending_commit, event, now)
-        elif point >> 19:
+        elif point & EVENT_VALID:
             raise CheckError(f"commit point without a response at cycle {now}")
         if self.expected_apply is not None and self.expected_apply[0] == now:
             if apply != self.expected_apply[1]:
                 raise CheckError(f"commit apply {apply:#x}, expected {self.expected_apply[1]:#x}")
             self.applies.append(now)
             self.expected_apply = None
-        elif apply >> 19:
+        elif apply & EVENT_VALID:
             raise CheckError(f"unexpected commit apply at cycle {now}")
         if int(dut.o_epoch.value) != model.epoch:
             raise CheckError(f"epoch {int(dut.o_epoch.value)}, expected {model.epoch} at cycle {now}")
@@ -758,19 +798,21 @@ class Bench:
                 slot.scrub = None
                 self.scrub_busy.discard(index)
 
-    # the root's view of a commit: select flip at the point, key-visible two cycles later
+    # the root's view of a commit: select flip at the point, key-visible two cycles later;
+    # keys hold a route table's region under the table's own name
     def root_commit(self, commit, event, now):
         changes = {}
-        for tree in range(self.trees):
-            if not event["mask"] >> tree & 1:
-                continue
-            desc = self.desc[commit.profile][tree]
+        for tree in self.model.named_trees(commit):
+            if commit.route:
+                desc, owner = self.route_desc[commit.table], f"route {commit.table}"
+            else:
+                desc, owner = self.desc[commit.profile][tree], commit.profile
             new = desc["shadow_region"] if desc["shadow_valid"] else None
             old_valid, old_region = desc["active_valid"], desc["active_region"]
             desc["active_valid"], desc["active_region"] = desc["shadow_valid"], desc["shadow_region"]
             desc["shadow_valid"], desc["shadow_region"] = old_valid, old_region
             desc["armed"] = 0
-            changes[(commit.profile, tree)] = new
+            changes[(owner, tree)] = new
         self.keys.schedule(now + ROOT_STAGE, event["epoch"], changes)
 
     def free_regions(self, pipeline):

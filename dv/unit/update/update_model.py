@@ -13,6 +13,8 @@ COMMIT_REGION_BUSY = 2
 COMMIT_ROWS_PENDING = 3
 COMMIT_BAD_PROFILE = 4
 COMMIT_BAD_MASK = 5
+COMMIT_ROUTE_CONFLICT = 6
+COMMIT_BAD_TABLE = 7
 
 MEM_CUT0, MEM_CUT1, MEM_SPLIT0, MEM_LEAF, MEM_ACTION = 0, 1, 2, 8, 9
 RANGES = 10
@@ -94,17 +96,23 @@ class Burst:
 
 @dataclass
 class Commit:
+    """A commit with the descriptor states it is checked against: the profile's trees, with a
+    route commit's table in place of the last pipeline's tree."""
     profile: int
     mask: int
     spill: bool
     cycle: int
     descriptors: list
+    route: bool = False
+    table: int = 0
+    route_enabled: bool = False
     response_cycle: int = -1
 
 
 class UpdateModel:
-    def __init__(self, profiles, trees, leaf_size, rules, regions):
+    def __init__(self, profiles, trees, leaf_size, rules, regions, route_tables):
         self.profiles = profiles
+        self.route_tables = route_tables
         self.trees = trees
         self.leaf_size = leaf_size
         self.rules = rules
@@ -153,10 +161,18 @@ class UpdateModel:
             self.apply_due = None
 
     # commit
-    def commit_request(self, profile, mask, spill, cycle, descriptors):
+    def commit_request(self, profile, mask, spill, cycle, descriptors, route=False, table=0,
+                       route_enabled=False):
         if self.commit is not None:
             raise CheckError("a second commit was issued while one is in flight")
-        self.commit = Commit(profile, mask, spill, cycle, [dict(d) for d in descriptors])
+        self.commit = Commit(profile, mask, spill, cycle, [dict(d) for d in descriptors],
+                             bool(route), table, bool(route_enabled))
+
+    def named_trees(self, commit):
+        """Pipelines whose descriptors a commit makes current; a route table is in the last."""
+        if commit.route:
+            return [self.trees - 1]
+        return [t for t in range(self.trees) if commit.mask >> t & 1]
 
     def commit_response(self, code, cycle):
         """Checks the response against the state of the cycle before it and applies it."""
@@ -169,16 +185,14 @@ class UpdateModel:
         commit.response_cycle = cycle
         expected = self.evaluate(commit)
         if code != expected:
-            raise CheckError(f"commit of profile {commit.profile} mask {commit.mask:#x}"
-                             f" spill {commit.spill}: code {code}, expected {expected}"
-                             f" at cycle {cycle}")
+            what = (f"route table {commit.table}" if commit.route else
+                    f"profile {commit.profile} mask {commit.mask:#x} spill {commit.spill}")
+            raise CheckError(f"commit of {what}: code {code}, expected {expected} at cycle {cycle}")
         self.commit_log.append((cycle, code))
         if code != COMMIT_OK:
             return None
         self.epoch = (self.epoch + 1) & EPOCH_MASK
-        for tree in range(self.trees):
-            if not commit.mask >> tree & 1:
-                continue
+        for tree in self.named_trees(commit):
             desc = commit.descriptors[tree]
             new = desc["shadow_region"] if desc["shadow_valid"] else None
             old = desc["active_region"] if desc["active_valid"] else None
@@ -190,14 +204,18 @@ class UpdateModel:
                 self.table[tree][new].state = ACTIVE
         self.apply_due = (cycle + 2, self.epoch)
         return {"profile": commit.profile, "mask": commit.mask, "spill": commit.spill,
-                "epoch": self.epoch}
+                "route": int(commit.route), "table": commit.table, "epoch": self.epoch}
 
     def evaluate(self, commit):
-        if commit.profile >= self.profiles:
-            return COMMIT_BAD_PROFILE
-        if commit.mask >> self.trees or (commit.mask == 0 and not commit.spill):
-            return COMMIT_BAD_MASK
-        masked = [t for t in range(self.trees) if commit.mask >> t & 1]
+        if commit.route:
+            if commit.table >= self.route_tables:
+                return COMMIT_BAD_TABLE
+        else:
+            if commit.profile >= self.profiles:
+                return COMMIT_BAD_PROFILE
+            if commit.mask >> self.trees or (commit.mask == 0 and not commit.spill):
+                return COMMIT_BAD_MASK
+        masked = self.named_trees(commit)
         if any(not commit.descriptors[t]["armed"] for t in masked):
             return COMMIT_NOT_ARMED
         named = [(t, commit.descriptors[t]["shadow_region"]) for t in masked
@@ -214,6 +232,13 @@ class UpdateModel:
             cycle, target = self.held_since
             if cycle <= commit.response_cycle - 2 and target in named:
                 return COMMIT_ROWS_PENDING
+        # a routing profile may not make a valid descriptor of the last pipeline current
+        if not commit.route and commit.route_enabled:
+            last = commit.descriptors[self.trees - 1]
+            valid = last["shadow_valid"] if commit.mask >> (self.trees - 1) & 1 else \
+                last["active_valid"]
+            if valid:
+                return COMMIT_ROUTE_CONFLICT
         return COMMIT_OK
 
     # bounds writes

@@ -16,7 +16,7 @@ FREE_LAST = LAST_READ_STAGE + 1
 
 def parameters(dut):
     return {name.lower(): int(getattr(dut, name).value)
-            for name in ("PROFILES", "TREES", "LEAF_SIZE", "RULES", "REGIONS")}
+            for name in ("PROFILES", "TREES", "LEAF_SIZE", "RULES", "REGIONS", "ROUTE_TABLES")}
 
 
 class Race:
