@@ -8,6 +8,7 @@
 #define SK_ACL_INT_STATUS            0x0020u
 #define SK_ACL_INT_ENABLE            0x0024u
 #define SK_ACL_FAIL_ACTION           0x0030u
+#define SK_ACL_FAIL_NEXT_HOP         0x0034u
 #define SK_ACL_COMMIT                0x0040u
 #define SK_ACL_COMMIT_STATUS         0x0044u
 #define SK_ACL_DESC_DATA0            0x0050u
@@ -36,6 +37,8 @@
 #define SK_ACL_STATS_BYTES_LO        0x040Cu
 #define SK_ACL_STATS_BYTES_HI        0x0410u
 #define SK_ACL_STATS_FLAGS           0x0414u
+#define SK_ACL_ROUTE_SELECT(p)       (0x0500u + 4u * (p))
+#define SK_ACL_DEFAULT_NEXT_HOP(p)   (0x0600u + 4u * (p))
 
 #define SK_ACL_ID_VALUE              0x534B0100u
 
@@ -47,6 +50,7 @@
 #define SK_ACL_CONFIG0_LATENCY(v)    (((v) >> 24) & 0xFFu)
 #define SK_ACL_CONFIG1_RULES(v)      ((v) & 0x1FFFFu)
 #define SK_ACL_CONFIG1_REGIONS(v)    (((v) >> 17) & 0xFFu)
+#define SK_ACL_CONFIG1_ROUTE_TABLES(v) (((v) >> 25) & 0x1Fu)
 
 /* status and interrupt bits */
 #define SK_ACL_STATUS_INIT_DONE      (1u << 0)
@@ -60,12 +64,17 @@
 /* commit word and status codes */
 #define SK_ACL_COMMIT_WORD(profile, mask, spill) \
   (((profile) & 0x3Fu) | (((mask) & 0xFu) << 8) | (((spill) & 1u) << 16))
+#define SK_ACL_ROUTE_FORM            (1u << 31)
+#define SK_ACL_COMMIT_ROUTE_WORD(table) \
+  ((1u << 31) | (((table) & 0xFu) << 24))
 #define SK_ACL_COMMIT_OK             0u
 #define SK_ACL_COMMIT_NOT_ARMED      1u
 #define SK_ACL_COMMIT_REGION_BUSY    2u
 #define SK_ACL_COMMIT_ROWS_PENDING   3u
 #define SK_ACL_COMMIT_BAD_PROFILE    4u
 #define SK_ACL_COMMIT_BAD_MASK       5u
+#define SK_ACL_COMMIT_ROUTE_CONFLICT 6u
+#define SK_ACL_COMMIT_BAD_TABLE      7u
 #define SK_ACL_COMMIT_STATUS_CODE(v)    ((v) & 0xFu)
 #define SK_ACL_COMMIT_STATUS_REFUSED(v) (((v) >> 16) & 0xFFFFu)
 
@@ -82,6 +91,8 @@
 /* descriptor write, region select and spill commands */
 #define SK_ACL_DESC_WRITE_WORD(profile, tree) \
   (((profile) & 0x3Fu) | (((tree) & 0x3u) << 8))
+#define SK_ACL_DESC_WRITE_ROUTE_WORD(table) \
+  ((1u << 31) | (((table) & 0xFu) << 24))
 #define SK_ACL_REGION_SELECT_WORD(region, pipeline, mem) \
   (((region) & 0x7Fu) | (((pipeline) & 0x3u) << 8) | (((mem) & 0xFu) << 12))
 #define SK_ACL_REGION_BOUNDS_WORD(first, last) \
@@ -89,6 +100,16 @@
 #define SK_ACL_SPILL_LOAD_WORD(entry, owner) \
   (((entry) & 0x3Fu) | (((owner) & 0x3Fu) << 8))
 #define SK_ACL_SPILL_DISARM_WORD(entry) ((entry) & 0x3Fu)
+
+/* route selects and next hops */
+#define SK_ACL_ROUTE_SELECT_WORD(ipv4_table, ipv4_enable, ipv6_table, ipv6_enable) \
+  (((ipv4_table) & 0xFu) | (((ipv4_enable) & 1u) << 7) | \
+   (((ipv6_table) & 0xFu) << 8) | (((ipv6_enable) & 1u) << 15))
+#define SK_ACL_ROUTE_SELECT_IPV4_TABLE(v)  ((v) & 0xFu)
+#define SK_ACL_ROUTE_SELECT_IPV4_ENABLE    (1u << 7)
+#define SK_ACL_ROUTE_SELECT_IPV6_TABLE(v)  (((v) >> 8) & 0xFu)
+#define SK_ACL_ROUTE_SELECT_IPV6_ENABLE    (1u << 15)
+#define SK_ACL_NEXT_HOP(v)           ((v) & 0xFFFFu)
 
 /* region and spill entry states */
 #define SK_ACL_REGION_FREE           0u
@@ -127,6 +148,8 @@
 #define SK_ACL_COUNT_IMAGE_ERRORS    8u
 #define SK_ACL_COUNT_COMMIT_REFUSALS 9u
 #define SK_ACL_COUNT_LOST_REPORTS    10u
+#define SK_ACL_COUNT_ROUTE_HITS      11u
+#define SK_ACL_COUNT_ROUTE_MISSES    12u
 
 /* memory ids for error logs and injection */
 #define SK_ACL_MEM_ID(pipeline, local) (((pipeline) & 0x3u) * 16u + ((local) & 0xFu))

@@ -8,6 +8,7 @@ module sk_csr
     parameter int RULES = 32768,
     parameter int SPILL = 64,
     parameter int REGIONS = 2 * PROFILES,
+    parameter int ROUTE_TABLES = 4,
     parameter int LOST_W = $clog2(2 * (MAX_TREES * TREE_MEMS + 1) + 1)
 ) (
     input logic i_clk,
@@ -33,35 +34,41 @@ module sk_csr
     output logic                  o_csr_rvalid,
     input  logic                  i_csr_rready,
 
-    output desc_write_t                        o_desc_write,
-    output default_write_t                     o_default_write,
-    output logic           [    PROFILE_W-1:0] o_default_select,
-    input  action_t                            i_default_staged,
-    output fail_write_t                        o_fail_write,
-    input  action_t                            i_fail_action,
-    output commit_req_t                        o_commit_req,
-    input  commit_rsp_t                        i_commit_rsp,
-    output bounds_write_t                      o_bounds_write,
-    input  logic                               i_bounds_done,
-    input  logic                               i_bounds_ok,
-    output logic           [       TREE_W-1:0] o_region_pipeline,
-    output logic           [     REGION_W-1:0] o_region_index,
-    output mem_e                               o_region_mem,
-    input  bounds_t                            i_region_bounds,
-    input  region_state_e                      i_region_state,
-    input  logic           [             15:0] i_region_pending,
-    output spill_load_t                        o_spill_load,
-    input  logic                               i_spill_load_ok,
-    output spill_disarm_t                      o_spill_disarm,
-    output logic           [SPILL_INDEX_W-1:0] o_spill_select,
-    input  logic           [             31:0] i_spill_state,
-    input  logic                               i_init_done,
-    input  logic                               i_update_idle,
-    input  logic                               i_key_accepted,
-    input  result_events_t                     i_events,
-    input  logic                               i_image_error,
-    input  logic           [      EPOCH_W-1:0] i_epoch,
-    output logic                               o_irq,
+    output desc_write_t                             o_desc_write,
+    output default_write_t                          o_default_write,
+    output logic                [    PROFILE_W-1:0] o_default_select,
+    input  action_t                                 i_default_staged,
+    output fail_write_t                             o_fail_write,
+    input  action_t                                 i_fail_action,
+    output route_select_write_t                     o_route_select_write,
+    input  route_select_t                           i_route_select_staged,
+    output next_hop_write_t                         o_next_hop_write,
+    input  logic                [   NEXT_HOP_W-1:0] i_next_hop_staged,
+    output fail_hop_write_t                         o_fail_hop_write,
+    input  logic                [   NEXT_HOP_W-1:0] i_fail_next_hop,
+    output commit_req_t                             o_commit_req,
+    input  commit_rsp_t                             i_commit_rsp,
+    output bounds_write_t                           o_bounds_write,
+    input  logic                                    i_bounds_done,
+    input  logic                                    i_bounds_ok,
+    output logic                [       TREE_W-1:0] o_region_pipeline,
+    output logic                [     REGION_W-1:0] o_region_index,
+    output mem_e                                    o_region_mem,
+    input  bounds_t                                 i_region_bounds,
+    input  region_state_e                           i_region_state,
+    input  logic                [             15:0] i_region_pending,
+    output spill_load_t                             o_spill_load,
+    input  logic                                    i_spill_load_ok,
+    output spill_disarm_t                           o_spill_disarm,
+    output logic                [SPILL_INDEX_W-1:0] o_spill_select,
+    input  logic                [             31:0] i_spill_state,
+    input  logic                                    i_init_done,
+    input  logic                                    i_update_idle,
+    input  logic                                    i_key_accepted,
+    input  result_events_t                          i_events,
+    input  logic                                    i_image_error,
+    input  logic                [      EPOCH_W-1:0] i_epoch,
+    output logic                                    o_irq,
 
     output logic                 o_scrub_enable,
     output logic [         15:0] o_scrub_interval,
@@ -153,10 +160,11 @@ module sk_csr
   logic commit_refused;
 
   sk_csr_write #(
-      .PROFILES(PROFILES),
-      .TREES   (TREES),
-      .RULES   (RULES),
-      .SPILL   (SPILL)
+      .PROFILES    (PROFILES),
+      .TREES       (TREES),
+      .RULES       (RULES),
+      .SPILL       (SPILL),
+      .ROUTE_TABLES(ROUTE_TABLES)
   ) u_write (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -260,11 +268,20 @@ module sk_csr
     end
   end
 
+  // route forms of DESC_WRITE and COMMIT
+  logic route_form;
+  logic [ROUTE_TABLE_W-1:0] route_table;
+
+  assign route_form  = write_data[CSR_ROUTE_FORM];
+  assign route_table = write_data[CSR_ROUTE_TABLE_LSB+:ROUTE_TABLE_W];
+
   // commands, valid in the decode cycle
   always_comb begin
     o_desc_write.valid = write_done && write_reg == REG_DESC_WRITE;
-    o_desc_write.profile = write_data[PROFILE_W-1:0];
-    o_desc_write.tree = write_data[TREE_LSB+:TREE_W];
+    o_desc_write.route = route_form;
+    o_desc_write.route_table = route_form ? route_table : '0;
+    o_desc_write.profile = route_form ? '0 : write_data[PROFILE_W-1:0];
+    o_desc_write.tree = route_form ? '0 : write_data[TREE_LSB+:TREE_W];
     o_desc_write.descriptor = {desc_high_r, desc_low_r};
 
     o_default_write.valid = write_done && write_reg == REG_DEFAULT_ACTION;
@@ -274,10 +291,23 @@ module sk_csr
     o_fail_write.valid = write_done && write_reg == REG_FAIL_ACTION;
     o_fail_write.action = write_data[ACTION_DATA_W-1:0];
 
+    o_route_select_write.valid = write_done && write_reg == REG_ROUTE_SELECT;
+    o_route_select_write.profile = write_word[PROFILE_W-1:0];
+    o_route_select_write.select = select_from_word(write_data);
+
+    o_next_hop_write.valid = write_done && write_reg == REG_DEFAULT_NEXT_HOP;
+    o_next_hop_write.profile = write_word[PROFILE_W-1:0];
+    o_next_hop_write.next_hop = write_data[NEXT_HOP_W-1:0];
+
+    o_fail_hop_write.valid = write_done && write_reg == REG_FAIL_NEXT_HOP;
+    o_fail_hop_write.next_hop = write_data[NEXT_HOP_W-1:0];
+
     o_commit_req.valid = commit_start;
-    o_commit_req.profile = write_data[PROFILE_W-1:0];
-    o_commit_req.tree_mask = write_data[TREE_LSB+:MAX_TREES];
-    o_commit_req.spill = write_data[SPILL_FLAG];
+    o_commit_req.route = route_form;
+    o_commit_req.route_table = route_form ? route_table : '0;
+    o_commit_req.profile = route_form ? '0 : write_data[PROFILE_W-1:0];
+    o_commit_req.tree_mask = route_form ? '0 : write_data[TREE_LSB+:MAX_TREES];
+    o_commit_req.spill = !route_form && write_data[SPILL_FLAG];
 
     o_bounds_write.valid = bounds_start;
     o_bounds_write.pipeline = region_pipeline_r;
@@ -380,69 +410,73 @@ module sk_csr
 
   // read channel
   sk_csr_read #(
-      .PROFILES (PROFILES),
-      .TREES    (TREES),
-      .LEAF_SIZE(LEAF_SIZE),
-      .RULES    (RULES),
-      .SPILL    (SPILL),
-      .REGIONS  (REGIONS)
+      .PROFILES    (PROFILES),
+      .TREES       (TREES),
+      .LEAF_SIZE   (LEAF_SIZE),
+      .RULES       (RULES),
+      .SPILL       (SPILL),
+      .REGIONS     (REGIONS),
+      .ROUTE_TABLES(ROUTE_TABLES)
   ) u_read (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_csr_araddr      (i_csr_araddr),
-      .i_csr_arvalid     (i_csr_arvalid),
-      .o_csr_arready     (o_csr_arready),
-      .o_csr_rdata       (o_csr_rdata),
-      .o_csr_rresp       (o_csr_rresp),
-      .o_csr_rvalid      (o_csr_rvalid),
-      .i_csr_rready      (i_csr_rready),
-      .o_default_select  (o_default_select),
-      .o_stage_select    (read_stage_index),
-      .o_counter_select  (counter_select),
-      .o_ue_pop          (o_ue_pop),
-      .i_init_done       (i_init_done),
-      .i_update_idle     (i_update_idle),
-      .i_int_status      (int_status_r),
-      .i_int_enable      (int_enable_r),
-      .i_fail_action     (i_fail_action),
-      .i_commit_code     (commit_code_r),
-      .i_commit_refusals (commit_refusals_r),
-      .i_desc_low        (desc_low_r),
-      .i_desc_high       (desc_high_r),
-      .i_region_index    (region_index_r),
-      .i_region_pipeline (region_pipeline_r),
-      .i_region_mem      (region_mem_r),
-      .i_region_selected (region_selected_r),
-      .i_region_bounds   (i_region_bounds),
-      .i_region_state    (i_region_state),
-      .i_region_pending  (i_region_pending),
-      .i_stage_word      (stage_word),
-      .i_spill_select    (spill_select_r),
-      .i_spill_state     (i_spill_state),
-      .i_default_staged  (i_default_staged),
-      .i_counter_value   (counter_value),
-      .i_scrub_enable    (scrub_enable_r),
-      .i_scrub_interval  (scrub_interval_r),
-      .i_scrub_passes    (i_scrub_passes),
-      .i_inject_mem_id   (inject_mem_id_r),
-      .i_inject_two      (inject_two_r),
-      .i_inject_armed    (i_inject_armed),
-      .i_inject_pos0     (inject_pos0_r),
-      .i_inject_pos1     (inject_pos1_r),
-      .i_corr_last_valid (i_corr_last_valid),
-      .i_corr_last_mem_id(i_corr_last_mem_id),
-      .i_corr_last_row   (i_corr_last_row),
-      .i_ue_head_valid   (i_ue_head_valid),
-      .i_ue_head_scrub   (i_ue_head_scrub),
-      .i_ue_head_mem_id  (i_ue_head_mem_id),
-      .i_ue_head_row     (i_ue_head_row),
-      .i_ue_count        (i_ue_count),
-      .i_ue_lost         (i_ue_lost),
-      .i_snap_busy       (i_snap_busy),
-      .i_snap_valid      (i_snap_valid),
-      .i_snap_packets    (i_snap_packets),
-      .i_snap_bytes      (i_snap_bytes),
-      .i_snap_flags      (i_snap_flags)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_csr_araddr         (i_csr_araddr),
+      .i_csr_arvalid        (i_csr_arvalid),
+      .o_csr_arready        (o_csr_arready),
+      .o_csr_rdata          (o_csr_rdata),
+      .o_csr_rresp          (o_csr_rresp),
+      .o_csr_rvalid         (o_csr_rvalid),
+      .i_csr_rready         (i_csr_rready),
+      .o_default_select     (o_default_select),
+      .o_stage_select       (read_stage_index),
+      .o_counter_select     (counter_select),
+      .o_ue_pop             (o_ue_pop),
+      .i_init_done          (i_init_done),
+      .i_update_idle        (i_update_idle),
+      .i_int_status         (int_status_r),
+      .i_int_enable         (int_enable_r),
+      .i_fail_action        (i_fail_action),
+      .i_fail_next_hop      (i_fail_next_hop),
+      .i_commit_code        (commit_code_r),
+      .i_commit_refusals    (commit_refusals_r),
+      .i_desc_low           (desc_low_r),
+      .i_desc_high          (desc_high_r),
+      .i_region_index       (region_index_r),
+      .i_region_pipeline    (region_pipeline_r),
+      .i_region_mem         (region_mem_r),
+      .i_region_selected    (region_selected_r),
+      .i_region_bounds      (i_region_bounds),
+      .i_region_state       (i_region_state),
+      .i_region_pending     (i_region_pending),
+      .i_stage_word         (stage_word),
+      .i_spill_select       (spill_select_r),
+      .i_spill_state        (i_spill_state),
+      .i_default_staged     (i_default_staged),
+      .i_route_select_staged(i_route_select_staged),
+      .i_next_hop_staged    (i_next_hop_staged),
+      .i_counter_value      (counter_value),
+      .i_scrub_enable       (scrub_enable_r),
+      .i_scrub_interval     (scrub_interval_r),
+      .i_scrub_passes       (i_scrub_passes),
+      .i_inject_mem_id      (inject_mem_id_r),
+      .i_inject_two         (inject_two_r),
+      .i_inject_armed       (i_inject_armed),
+      .i_inject_pos0        (inject_pos0_r),
+      .i_inject_pos1        (inject_pos1_r),
+      .i_corr_last_valid    (i_corr_last_valid),
+      .i_corr_last_mem_id   (i_corr_last_mem_id),
+      .i_corr_last_row      (i_corr_last_row),
+      .i_ue_head_valid      (i_ue_head_valid),
+      .i_ue_head_scrub      (i_ue_head_scrub),
+      .i_ue_head_mem_id     (i_ue_head_mem_id),
+      .i_ue_head_row        (i_ue_head_row),
+      .i_ue_count           (i_ue_count),
+      .i_ue_lost            (i_ue_lost),
+      .i_snap_busy          (i_snap_busy),
+      .i_snap_valid         (i_snap_valid),
+      .i_snap_packets       (i_snap_packets),
+      .i_snap_bytes         (i_snap_bytes),
+      .i_snap_flags         (i_snap_flags)
   );
 
   // protection bits and the epoch are not shown, and only the low word bits index
@@ -460,7 +494,8 @@ module sk_csr
   a_no_write_before_apply :
   assert property (commit_done |=> !(o_desc_write.valid || o_default_write.valid ||
       o_fail_write.valid || o_commit_req.valid || o_bounds_write.valid || o_spill_load.valid ||
-      o_spill_disarm.valid || o_inject || o_snap));
+      o_spill_disarm.valid || o_inject || o_snap || o_route_select_write.valid ||
+      o_next_hop_write.valid || o_fail_hop_write.valid));
 
   a_one_command :
   assert property ($onehot0(
@@ -468,6 +503,9 @@ module sk_csr
         o_desc_write.valid,
         o_default_write.valid,
         o_fail_write.valid,
+        o_route_select_write.valid,
+        o_next_hop_write.valid,
+        o_fail_hop_write.valid,
         o_commit_req.valid,
         o_bounds_write.valid,
         o_spill_load.valid,
@@ -479,6 +517,30 @@ module sk_csr
 
   a_irq_matches :
   assert property (o_irq == |(int_status_r & int_enable_r));
+
+  // the fail values reach the root in the cycle their B is first offered
+  a_fail_with_b :
+  assert property (o_fail_write.valid || o_fail_hop_write.valid |-> o_csr_bvalid);
+
+  // route commands name only tables that exist, and no profile
+  a_route_desc_in_range :
+  assert property (o_desc_write.valid && o_desc_write.route |->
+      32'(o_desc_write.route_table) < ROUTE_TABLES && o_desc_write.profile == '0 &&
+      o_desc_write.tree == '0);
+
+  a_route_commit_form :
+  assert property (o_commit_req.valid && o_commit_req.route |->
+      o_commit_req.profile == '0 && o_commit_req.tree_mask == '0 && !o_commit_req.spill);
+
+  a_route_select_in_range :
+  assert property (o_route_select_write.valid |-> 32'(o_route_select_write.profile) < PROFILES &&
+      (!o_route_select_write.select.ipv4_enable ||
+       32'(o_route_select_write.select.ipv4_table) < ROUTE_TABLES) &&
+      (!o_route_select_write.select.ipv6_enable ||
+       32'(o_route_select_write.select.ipv6_table) < ROUTE_TABLES));
+
+  a_next_hop_in_range :
+  assert property (o_next_hop_write.valid |-> 32'(o_next_hop_write.profile) < PROFILES);
 
   a_region_selected_matches :
   assert property (region_selected_r == region_in_range(

@@ -39,6 +39,8 @@ module sk_csr_counters
       event_r[COUNT_IMAGE_ERRORS] <= i_image_error;
       event_r[COUNT_COMMIT_REFUSALS] <= i_commit_refused;
       event_r[COUNT_LOST_REPORTS] <= (i_lost_count != '0);
+      event_r[COUNT_ROUTE_HITS] <= i_events.route_hit;
+      event_r[COUNT_ROUTE_MISSES] <= i_events.route_miss;
       lost_r <= i_lost_count;
     end
   end

@@ -7,6 +7,12 @@ package sk_csr_pkg;
   localparam int CSR_STAGE_INDEX_W = $clog2(SPILL_STAGE_WORDS);
   localparam int CSR_COUNTER_INDEX_W = 4;
 
+  // ROUTE_SELECT fields
+  localparam int CSR_IPV4_TABLE_LSB = 0;
+  localparam int CSR_IPV4_ENABLE_BIT = 7;
+  localparam int CSR_IPV6_TABLE_LSB = 8;
+  localparam int CSR_IPV6_ENABLE_BIT = 15;
+
   typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
@@ -16,6 +22,7 @@ package sk_csr_pkg;
     REG_INT_STATUS,
     REG_INT_ENABLE,
     REG_FAIL_ACTION,
+    REG_FAIL_NEXT_HOP,
     REG_COMMIT,
     REG_COMMIT_STATUS,
     REG_DESC_DATA0,
@@ -43,12 +50,20 @@ package sk_csr_pkg;
     REG_STATS_PACKETS,
     REG_STATS_BYTES_LO,
     REG_STATS_BYTES_HI,
-    REG_STATS_FLAGS
+    REG_STATS_FLAGS,
+    REG_ROUTE_SELECT,
+    REG_DEFAULT_NEXT_HOP
   } reg_e;
 
   // register map, decoded on the word address
   function automatic logic word_is(logic [CSR_WORD_W-1:0] word, logic [CSR_ADDR_W-1:0] offset);
     return word == CSR_WORD_W'(offset >> CSR_WORD_LSB);
+  endfunction
+
+  // one register a profile, indexed by the low word bits
+  function automatic logic profile_word_is(logic [CSR_WORD_W-1:0] word,
+                                           logic [CSR_ADDR_W-1:0] offset);
+    return (word >> PROFILE_W) == (CSR_WORD_W'(offset >> CSR_WORD_LSB) >> PROFILE_W);
   endfunction
 
   function automatic logic counter_mapped(logic [CSR_COUNTER_INDEX_W-1:0] index);
@@ -65,6 +80,7 @@ package sk_csr_pkg;
     if (word_is(word, CSR_INT_STATUS)) register = REG_INT_STATUS;
     if (word_is(word, CSR_INT_ENABLE)) register = REG_INT_ENABLE;
     if (word_is(word, CSR_FAIL_ACTION)) register = REG_FAIL_ACTION;
+    if (word_is(word, CSR_FAIL_NEXT_HOP)) register = REG_FAIL_NEXT_HOP;
     if (word_is(word, CSR_COMMIT)) register = REG_COMMIT;
     if (word_is(word, CSR_COMMIT_STATUS)) register = REG_COMMIT_STATUS;
     if (word_is(word, CSR_DESC_DATA0)) register = REG_DESC_DATA0;
@@ -81,9 +97,7 @@ package sk_csr_pkg;
     if (word_is(word, CSR_SPILL_DISARM)) register = REG_SPILL_DISARM;
     if (word_is(word, CSR_SPILL_SELECT)) register = REG_SPILL_SELECT;
     if (word_is(word, CSR_SPILL_STATE)) register = REG_SPILL_STATE;
-    if ((word >> PROFILE_W) == (CSR_WORD_W'(CSR_DEFAULT_ACTION >> CSR_WORD_LSB) >> PROFILE_W)) begin
-      register = REG_DEFAULT_ACTION;
-    end
+    if (profile_word_is(word, CSR_DEFAULT_ACTION)) register = REG_DEFAULT_ACTION;
     if ((word >> CSR_COUNTER_INDEX_W) ==
         (CSR_WORD_W'(CSR_COUNTERS >> CSR_WORD_LSB) >> CSR_COUNTER_INDEX_W) &&
         counter_mapped(
@@ -104,7 +118,28 @@ package sk_csr_pkg;
     if (word_is(word, CSR_STATS_BYTES_LO)) register = REG_STATS_BYTES_LO;
     if (word_is(word, CSR_STATS_BYTES_HI)) register = REG_STATS_BYTES_HI;
     if (word_is(word, CSR_STATS_FLAGS)) register = REG_STATS_FLAGS;
+    if (profile_word_is(word, CSR_ROUTE_SELECT)) register = REG_ROUTE_SELECT;
+    if (profile_word_is(word, CSR_DEFAULT_NEXT_HOP)) register = REG_DEFAULT_NEXT_HOP;
     return register;
+  endfunction
+
+  function automatic route_select_t select_from_word(logic [31:0] data);
+    route_select_t select;
+    select.ipv4_table  = data[CSR_IPV4_TABLE_LSB+:ROUTE_TABLE_W];
+    select.ipv4_enable = data[CSR_IPV4_ENABLE_BIT];
+    select.ipv6_table  = data[CSR_IPV6_TABLE_LSB+:ROUTE_TABLE_W];
+    select.ipv6_enable = data[CSR_IPV6_ENABLE_BIT];
+    return select;
+  endfunction
+
+  function automatic logic [31:0] select_to_word(route_select_t select);
+    logic [31:0] data;
+    data = '0;
+    data[CSR_IPV4_TABLE_LSB+:ROUTE_TABLE_W] = select.ipv4_table;
+    data[CSR_IPV4_ENABLE_BIT] = select.ipv4_enable;
+    data[CSR_IPV6_TABLE_LSB+:ROUTE_TABLE_W] = select.ipv6_table;
+    data[CSR_IPV6_ENABLE_BIT] = select.ipv6_enable;
+    return data;
   endfunction
 
   function automatic logic read_only(reg_e register);

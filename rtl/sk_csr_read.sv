@@ -7,7 +7,8 @@ module sk_csr_read
     parameter int LEAF_SIZE = 8,
     parameter int RULES = 32768,
     parameter int SPILL = 64,
-    parameter int REGIONS = 2 * PROFILES
+    parameter int REGIONS = 2 * PROFILES,
+    parameter int ROUTE_TABLES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,6 +31,7 @@ module sk_csr_read
     input logic [INT_BITS-1:0] i_int_status,
     input logic [INT_BITS-1:0] i_int_enable,
     input action_t i_fail_action,
+    input logic [NEXT_HOP_W-1:0] i_fail_next_hop,
     input commit_code_e i_commit_code,
     input logic [15:0] i_commit_refusals,
     input logic [31:0] i_desc_low,
@@ -45,6 +47,8 @@ module sk_csr_read
     input logic [SPILL_INDEX_W-1:0] i_spill_select,
     input logic [31:0] i_spill_state,
     input action_t i_default_staged,
+    input route_select_t i_route_select_staged,
+    input logic [NEXT_HOP_W-1:0] i_next_hop_staged,
     input logic [31:0] i_counter_value,
     input logic i_scrub_enable,
     input logic [15:0] i_scrub_interval,
@@ -170,6 +174,7 @@ module sk_csr_read
       REG_CONFIG1: begin
         read_data[16:0]  = 17'(RULES);
         read_data[24:17] = 8'(REGIONS);
+        read_data[29:25] = 5'(ROUTE_TABLES);
       end
       REG_STATUS: begin
         read_data[0] = i_init_done;
@@ -178,6 +183,7 @@ module sk_csr_read
       REG_INT_STATUS: read_data[INT_BITS-1:0] = i_int_status;
       REG_INT_ENABLE: read_data[INT_BITS-1:0] = i_int_enable;
       REG_FAIL_ACTION: read_data[ACTION_DATA_W-1:0] = i_fail_action;
+      REG_FAIL_NEXT_HOP: read_data[NEXT_HOP_W-1:0] = i_fail_next_hop;
       REG_COMMIT_STATUS: begin
         read_data[$bits(commit_code_e)-1:0] = i_commit_code;
         read_data[UPPER_LSB+:HALF_W] = i_commit_refusals;
@@ -204,6 +210,20 @@ module sk_csr_read
       REG_DEFAULT_ACTION: begin
         if (profile_in_range(sample_word_r[0+:PROFILE_W])) begin
           read_data[ACTION_DATA_W-1:0] = i_default_staged;
+        end else begin
+          read_resp = RESP_SLVERR;
+        end
+      end
+      REG_ROUTE_SELECT: begin
+        if (profile_in_range(sample_word_r[0+:PROFILE_W])) begin
+          read_data = select_to_word(i_route_select_staged);
+        end else begin
+          read_resp = RESP_SLVERR;
+        end
+      end
+      REG_DEFAULT_NEXT_HOP: begin
+        if (profile_in_range(sample_word_r[0+:PROFILE_W])) begin
+          read_data[NEXT_HOP_W-1:0] = i_next_hop_staged;
         end else begin
           read_resp = RESP_SLVERR;
         end

@@ -5,7 +5,8 @@ module sk_csr_write
     parameter int PROFILES = 16,
     parameter int TREES = 4,
     parameter int RULES = 32768,
-    parameter int SPILL = 64
+    parameter int SPILL = 64,
+    parameter int ROUTE_TABLES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -48,6 +49,16 @@ module sk_csr_write
 
   function automatic logic profile_in_range(logic [PROFILE_W-1:0] profile);
     return 32'(profile) < PROFILES;
+  endfunction
+
+  function automatic logic table_in_range(logic [ROUTE_TABLE_W-1:0] route_table);
+    return 32'(route_table) < ROUTE_TABLES;
+  endfunction
+
+  // a disabled family may name any table
+  function automatic logic select_in_range(route_select_t select);
+    return (!select.ipv4_enable || table_in_range(select.ipv4_table)) &&
+        (!select.ipv6_enable || table_in_range(select.ipv6_table));
   endfunction
 
   // byte offsets are dropped
@@ -109,8 +120,12 @@ module sk_csr_write
           write_immediate = 1'b0;
         end
         REG_DESC_WRITE: begin
-          write_accept = profile_in_range(write_data_r[PROFILE_W-1:0]) &&
-              32'(write_data_r[TREE_LSB+:TREE_W]) < TREES;
+          if (write_data_r[CSR_ROUTE_FORM]) begin
+            write_accept = table_in_range(write_data_r[CSR_ROUTE_TABLE_LSB+:ROUTE_TABLE_W]);
+          end else begin
+            write_accept = profile_in_range(write_data_r[PROFILE_W-1:0]) &&
+                32'(write_data_r[TREE_LSB+:TREE_W]) < TREES;
+          end
           write_resp = write_accept ? RESP_OKAY : RESP_SLVERR;
         end
         REG_SPILL_DISARM: begin
@@ -118,6 +133,15 @@ module sk_csr_write
           write_resp   = write_accept ? RESP_OKAY : RESP_SLVERR;
         end
         REG_DEFAULT_ACTION: begin
+          write_accept = profile_in_range(write_word_r[PROFILE_W-1:0]);
+          write_resp   = write_accept ? RESP_OKAY : RESP_SLVERR;
+        end
+        REG_ROUTE_SELECT: begin
+          write_accept = profile_in_range(write_word_r[PROFILE_W-1:0]) &&
+              select_in_range(select_from_word(write_data_r));
+          write_resp = write_accept ? RESP_OKAY : RESP_SLVERR;
+        end
+        REG_DEFAULT_NEXT_HOP: begin
           write_accept = profile_in_range(write_word_r[PROFILE_W-1:0]);
           write_resp   = write_accept ? RESP_OKAY : RESP_SLVERR;
         end

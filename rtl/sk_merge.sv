@@ -18,6 +18,7 @@ module sk_merge
     output logic           o_init_done,
     output logic           o_push,
     output result_t        o_result,
+    output route_result_t  o_route,
     output result_events_t o_events,
     output stats_event_t   o_stats
 );
@@ -45,7 +46,8 @@ module sk_merge
     return a_hit && (!b_hit || {a_prio, a_rule_id} < {b_prio, b_rule_id});
   endfunction
 
-  // stage 32: tree pairs, and every tree against the spill bank
+  // stage 32: tree pairs, and every tree against the spill bank. A key with a
+  // route table takes no rule from the last pipeline, only its error bit.
   tree_result_t tree_result[MAX_TREES];
   logic [MAX_TREES-1:0] over_spill;
   tree_result_t pair_best[PAIRS];
@@ -55,6 +57,7 @@ module sk_merge
     for (int tree = 0; tree < MAX_TREES; tree++) begin
       tree_result[tree] = '0;
       if (tree < TREES) tree_result[tree] = i_tree_result[tree];
+      if (tree == TREES - 1 && i_line[STAGE_MERGE].route) tree_result[tree].hit = 1'b0;
       over_spill[tree] = beats(
         tree_result[tree].hit,
         tree_result[tree].prio,
@@ -84,11 +87,21 @@ module sk_merge
     end
   end
 
+  // route winner, carried beside the rule winner up to the result
+  route_result_t route_winner;
+
+  always_comb begin
+    route_winner.route_hit = i_line[STAGE_MERGE].route && i_tree_result[TREES-1].hit;
+    route_winner.route_id  = i_tree_result[TREES-1].rule_id;
+    route_winner.next_hop  = i_tree_result[TREES-1].action_index;
+  end
+
   tree_result_t pair_r[PAIRS];
   logic [PAIRS-1:0] pair_over_spill_r;
   logic spill_hit_r;
   logic [RULE_ID_W-1:0] spill_rule_id_r;
   action_t spill_action_r;
+  route_result_t route33_r;
 
   always_ff @(posedge i_clk) begin
     if (i_line[STAGE_MERGE].valid) begin
@@ -97,6 +110,7 @@ module sk_merge
       spill_hit_r <= i_spill_result.hit;
       spill_rule_id_r <= i_spill_result.rule_id;
       spill_action_r <= i_spill_result.action;
+      route33_r <= route_winner;
     end
   end
 
@@ -131,6 +145,7 @@ module sk_merge
   end
 
   winner_t winner34_r;
+  route_result_t route34_r;
   // rows wrap at the memory depth, so small builds drop the upper index bits
   // verilator lint_off UNUSEDSIGNAL
   logic [ACTION_INDEX_W-1:0] action_index34_r;
@@ -152,6 +167,7 @@ module sk_merge
     if (i_line[STAGE_BEST].valid) begin
       winner34_r <= winner;
       action_index34_r <= action_index;
+      route34_r <= route33_r;
     end
   end
 
@@ -221,6 +237,7 @@ module sk_merge
   logic [ACTION_ROW_BITS-1:0] row35_r;
   logic [WORD_BITS-1:0] word35_r;
   winner_t winner35_r;
+  route_result_t route35_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) read35_r <= 1'b0;
@@ -232,6 +249,7 @@ module sk_merge
       row35_r <= action_row;
       word35_r <= action_index34_r[WORD_BITS-1:0];
       winner35_r <= winner34_r;
+      route35_r <= route34_r;
     end
   end
 
@@ -242,6 +260,7 @@ module sk_merge
   logic [WORD_BITS-1:0] word36_r;
   logic word_uncorrectable36_r;
   winner_t winner36_r;
+  route_result_t route36_r;
   ecc_report_t report_r;
 
   // errors in the other words of the row are left to the scrubber
@@ -269,6 +288,7 @@ module sk_merge
     if (i_line[STAGE_READ].valid) begin
       word36_r   <= word35_r;
       winner36_r <= winner35_r;
+      route36_r  <= route35_r;
     end
   end
 
@@ -286,14 +306,29 @@ module sk_merge
   action_t ram_action;
   result_t result;
   result_events_t events;
+  logic route_error;
+  route_result_t route;
 
   assign ram_action = action_t'(rdata36_r[word36_r*ACTION_DATA_W+:ACTION_DATA_W]);
+
+  // route result, first case that applies
+  assign route_error = i_line[STAGE_SELECT].bad_key || winner36_r.uncorrectable ||
+      word_uncorrectable36_r;
+
+  always_comb begin
+    route = '0;
+    if (route_error) route.next_hop = i_line[STAGE_SELECT].fail_next_hop;
+    else if (route36_r.route_hit) route = route36_r;
+    else route.next_hop = i_line[STAGE_SELECT].default_next_hop;
+  end
 
   always_comb begin
     result = '0;
     result.tag = i_line[STAGE_SELECT].key.tag;
     events = '0;
     events.result = i_line[STAGE_SELECT].valid;
+    events.route_hit = i_line[STAGE_SELECT].valid && !route_error && route36_r.route_hit;
+    events.route_miss = i_line[STAGE_SELECT].valid && !route_error && !route36_r.route_hit;
     if (i_line[STAGE_SELECT].bad_key) begin
       result.action = i_line[STAGE_SELECT].fail_action;
       result.err_bad_key = 1'b1;
@@ -321,12 +356,14 @@ module sk_merge
   end
 
   result_t result_r;
+  route_result_t route_r;
   result_events_t events_r;
   stats_event_t stats_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_r <= '0;
+      route_r  <= '0;
       events_r <= '0;
       stats_r  <= '0;
     end else begin
@@ -334,6 +371,7 @@ module sk_merge
       stats_r.valid <= i_line[STAGE_SELECT].valid && result.hit;
       if (i_line[STAGE_SELECT].valid) begin
         result_r <= result;
+        route_r <= route;
         stats_r.rule_id <= result.rule_id;
         stats_r.frame_length <= i_line[STAGE_SELECT].key.frame_length;
       end
@@ -343,6 +381,7 @@ module sk_merge
   // stage 37: into the result queue
   assign o_push   = i_line[STAGE_RESULT].valid;
   assign o_result = result_r;
+  assign o_route  = route_r;
   assign o_events = events_r;
   assign o_stats  = stats_r;
 
@@ -394,6 +433,44 @@ module sk_merge
   a_winner_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_line[STAGE_BEST].valid |-> !(winner.tree_hit && winner.spill_hit));
+
+  // route result
+  a_route_for_routed_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_push && i_line[STAGE_RESULT].route |-> !i_line[STAGE_RESULT].bad_key);
+
+  a_route_error_case :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_push && (o_result.err_bad_key || o_result.err_uncorrectable) |->
+      !o_route.route_hit && o_route.route_id == '0 &&
+      o_route.next_hop == i_line[STAGE_RESULT].fail_next_hop);
+
+  a_route_miss_case :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_push && !o_result.err_bad_key && !o_result.err_uncorrectable && !o_route.route_hit |->
+      o_route.route_id == '0 && o_route.next_hop == i_line[STAGE_RESULT].default_next_hop);
+
+  a_route_hit_case :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_push && o_route.route_hit |-> i_line[STAGE_RESULT].route);
+
+  a_route_events_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> $onehot(
+      {o_events.route_hit, o_events.route_miss, o_events.uncorrectable, o_events.bad_key}
+  ));
+
+  a_route_events_with_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_events.route_hit || o_events.route_miss |-> o_push);
+
+  a_route_hit_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_events.route_hit == (o_push && o_route.route_hit));
+
+  // the route walk never enters the rule winner
+  a_route_not_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_line[STAGE_MERGE].valid && i_line[STAGE_MERGE].route |-> !tree_result[TREES-1].hit);
 `endif
 
 endmodule

@@ -1,14 +1,16 @@
 module sk_resq
   import sk_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_push,
-    input  result_t             i_result,
-    output logic                o_res_tvalid,
-    input  logic                i_res_tready,
-    output logic    [RES_W-1:0] o_res_tdata,
-    output logic                o_pop
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_push,
+    input  result_t                     i_result,
+    input  route_result_t               i_route,
+    output logic                        o_res_tvalid,
+    input  logic                        i_res_tready,
+    output logic          [  RES_W-1:0] o_res_tdata,
+    output logic          [TUSER_W-1:0] o_res_tuser,
+    output logic                        o_pop
 );
 
   localparam int DEPTH = RESULT_FIFO_DEPTH;
@@ -16,14 +18,20 @@ module sk_resq
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
 
-  result_t entry_r[DEPTH];
+  typedef struct packed {
+    route_result_t route;
+    result_t       result;
+  } entry_t;
+
+  entry_t push_entry;
+  entry_t entry_r[DEPTH];
   logic [INDEX_W-1:0] head_r;
   logic [INDEX_W-1:0] tail_r;
   logic [COUNT_W-1:0] count_r;
   logic out_valid_r;
-  result_t out_data_r;
+  entry_t out_data_r;
 
-  result_t head_entry;
+  entry_t head_entry;
   logic out_load;
   logic take_entry;
   logic bypass;
@@ -33,9 +41,11 @@ module sk_resq
   always_comb begin
     head_entry = '0;
     for (int index = 0; index < DEPTH; index++) begin
-      head_entry |= entry_r[index] & {$bits(result_t) {head_r == INDEX_W'(index)}};
+      head_entry |= entry_r[index] & {$bits(entry_t) {head_r == INDEX_W'(index)}};
     end
   end
+
+  assign push_entry = '{route: i_route, result: i_result};
 
   // the output register takes the oldest entry, or a push straight into an empty queue
   assign o_pop = out_valid_r && i_res_tready;
@@ -51,13 +61,13 @@ module sk_resq
     end else if (out_load) begin
       out_valid_r <= take_entry || bypass;
       if (take_entry) out_data_r <= head_entry;
-      else if (bypass) out_data_r <= i_result;
+      else if (bypass) out_data_r <= push_entry;
     end
   end
 
   // entries
   always_ff @(posedge i_clk) begin
-    if (store) entry_r[tail_r] <= i_result;
+    if (store) entry_r[tail_r] <= push_entry;
   end
 
   always_ff @(posedge i_clk) begin
@@ -74,7 +84,8 @@ module sk_resq
   end
 
   assign o_res_tvalid = out_valid_r;
-  assign o_res_tdata  = RES_W'(out_data_r);
+  assign o_res_tdata  = RES_W'(out_data_r.result);
+  assign o_res_tuser  = TUSER_W'(out_data_r.route);
 
 `ifndef SYNTHESIS
   a_no_overflow :
@@ -91,7 +102,13 @@ module sk_resq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_res_tvalid && !i_res_tready |=> $stable(
       o_res_tdata
+  ) && $stable(
+      o_res_tuser
   ));
+
+  // the upper half of TUSER is reserved
+  a_tuser_reserved_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_tuser[TUSER_W-1:ROUTE_RES_W] == '0);
 
   a_no_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> o_res_tvalid);

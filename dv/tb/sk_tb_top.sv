@@ -5,11 +5,13 @@ module sk_tb_top #(
     parameter int RULES = 32768,
     parameter int SPILL = 64,
     parameter int REGIONS = 2 * PROFILES,
+    parameter int ROUTE_TABLES = 4,
     parameter bit STATS_BACKDOOR = 1'b0
 );
 
   localparam int KEY_WIDTH = 384;
   localparam int RESULT_WIDTH = 64;
+  localparam int RESULT_USER_WIDTH = 64;
   localparam int IMG_ID_WIDTH = 4;
   localparam int IMG_ADDR_WIDTH = 40;
   localparam int IMG_DATA_WIDTH = 128;
@@ -32,6 +34,7 @@ module sk_tb_top #(
   logic res_tvalid;
   logic res_tready;
   logic [RESULT_WIDTH-1:0] res_tdata;
+  logic [RESULT_USER_WIDTH-1:0] res_tuser;
 
   // image write address
   logic [IMG_ID_WIDTH-1:0] s_img_awid;
@@ -104,12 +107,13 @@ module sk_tb_top #(
   logic irq;
 
   sk_acl_top #(
-      .PROFILES (PROFILES),
-      .TREES    (TREES),
-      .LEAF_SIZE(LEAF_SIZE),
-      .RULES    (RULES),
-      .SPILL    (SPILL),
-      .REGIONS  (REGIONS)
+      .PROFILES    (PROFILES),
+      .TREES       (TREES),
+      .LEAF_SIZE   (LEAF_SIZE),
+      .RULES       (RULES),
+      .SPILL       (SPILL),
+      .REGIONS     (REGIONS),
+      .ROUTE_TABLES(ROUTE_TABLES)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -119,6 +123,7 @@ module sk_tb_top #(
       .o_res_tvalid (res_tvalid),
       .i_res_tready (res_tready),
       .o_res_tdata  (res_tdata),
+      .o_res_tuser  (res_tuser),
       .i_img_awid   (s_img_awid),
       .i_img_awaddr (s_img_awaddr),
       .i_img_awlen  (s_img_awlen),

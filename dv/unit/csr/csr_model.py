@@ -22,6 +22,7 @@ STATUS = 0x010
 INT_STATUS = 0x020
 INT_ENABLE = 0x024
 FAIL_ACTION = 0x030
+FAIL_NEXT_HOP = 0x034
 COMMIT = 0x040
 COMMIT_STATUS = 0x044
 DESC_DATA0 = 0x050
@@ -50,6 +51,13 @@ STATS_PACKETS = 0x408
 STATS_BYTES_LO = 0x40C
 STATS_BYTES_HI = 0x410
 STATS_FLAGS = 0x414
+ROUTE_SELECT = 0x500
+DEFAULT_NEXT_HOP = 0x600
+
+# route forms of DESC_WRITE and COMMIT
+ROUTE_FORM = 1 << 31
+ROUTE_TABLE_LSB = 24
+NEXT_HOP_MASK = 0xFFFF
 
 RULE_ID_MASK = (1 << 15) - 1
 INJ_POS_MASK = (1 << 10) - 1
@@ -67,18 +75,23 @@ COUNT_CORRECTED = 7
 COUNT_IMAGE_ERRORS = 8
 COUNT_COMMIT_REFUSALS = 9
 COUNT_LOST_REPORTS = 10
-COUNTER_SLOTS = 11
+COUNT_ROUTE_HITS = 11
+COUNT_ROUTE_MISSES = 12
+COUNTER_SLOTS = 13
 MAPPED_COUNTERS = tuple(range(COUNTER_SLOTS))
 
 # result event bits, key in the top bit
-EVENT_KEY = 6
+EVENT_BITS = 9
+EVENT_KEY = 8
 EVENT_COUNTERS = {
-    5: COUNT_RESULTS,
-    4: COUNT_HITS,
-    3: COUNT_SPILL_HITS,
-    2: COUNT_MISSES,
-    1: COUNT_UNCORRECTABLE,
-    0: COUNT_BAD_KEYS,
+    7: COUNT_RESULTS,
+    6: COUNT_HITS,
+    5: COUNT_SPILL_HITS,
+    4: COUNT_MISSES,
+    3: COUNT_UNCORRECTABLE,
+    2: COUNT_BAD_KEYS,
+    1: COUNT_ROUTE_HITS,
+    0: COUNT_ROUTE_MISSES,
 }
 
 INT_COMMIT_REFUSED = 1 << 0
@@ -95,12 +108,23 @@ READ_ONLY = {
 }
 WRITE_ONLY = {COMMIT, DESC_WRITE, SPILL_LOAD, SPILL_DISARM, STATS_CMD}
 SINGLE = {
-    ID, CONFIG0, CONFIG1, STATUS, INT_STATUS, INT_ENABLE, FAIL_ACTION, COMMIT, COMMIT_STATUS,
+    ID, CONFIG0, CONFIG1, STATUS, INT_STATUS, INT_ENABLE, FAIL_ACTION, FAIL_NEXT_HOP, COMMIT,
+    COMMIT_STATUS,
     DESC_DATA0, DESC_DATA1, DESC_WRITE, REGION_SELECT, REGION_BOUNDS, REGION_STATE, SPILL_LOAD,
     SPILL_DISARM, SPILL_SELECT, SPILL_STATE, SCRUB_CONTROL, SCRUB_PASSES, INJECT, INJECT_POS,
     CORR_LAST, UE_LOG, UE_LOG_STATUS, STATS_CMD, STATS_STATUS, STATS_PACKETS, STATS_BYTES_LO,
     STATS_BYTES_HI, STATS_FLAGS,
 }
+
+
+def route_select_fields(data):
+    """(IPv4 table, IPv4 enable, IPv6 table, IPv6 enable) of a ROUTE_SELECT word."""
+    return data & 0xF, data >> 7 & 1, data >> 8 & 0xF, data >> 15 & 1
+
+
+def route_select_word(fields):
+    ipv4_table, ipv4_enable, ipv6_table, ipv6_enable = fields
+    return ipv4_table | ipv4_enable << 7 | ipv6_table << 8 | ipv6_enable << 15
 
 
 def decode(address):
@@ -110,8 +134,9 @@ def decode(address):
         return word, 0
     if SPILL_STAGE <= word < SPILL_STAGE + 4 * STAGE_WORDS:
         return SPILL_STAGE, (word - SPILL_STAGE) // 4
-    if DEFAULT_ACTION <= word < DEFAULT_ACTION + 4 * 64:
-        return DEFAULT_ACTION, (word - DEFAULT_ACTION) // 4
+    for name in (DEFAULT_ACTION, ROUTE_SELECT, DEFAULT_NEXT_HOP):
+        if name <= word < name + 4 * 64:
+            return name, (word - name) // 4
     if COUNTERS <= word < COUNTERS + 4 * COUNTER_SLOTS:
         index = (word - COUNTERS) // 4
         if index in MAPPED_COUNTERS:
@@ -127,6 +152,7 @@ class Params:
     rules: int = 32768
     spill: int = 64
     regions: int = 32
+    route_tables: int = 4
 
 
 @dataclass
@@ -137,6 +163,9 @@ class Snapshot:
     counts: list
     fail_action: int
     default_staged: list
+    fail_next_hop: int
+    route_select_staged: list
+    next_hop_staged: list
     region_bounds: int
     region_state: int
     region_pending: int
@@ -263,8 +292,13 @@ class CsrModel:
             r["int_enable"] = data & INT_IMPLEMENTED
         elif name == FAIL_ACTION:
             self.expect_command(nxt, Command("fail", (data & ACTION_MASK,)))
+        elif name == FAIL_NEXT_HOP:
+            self.expect_command(nxt, Command("fail_hop", (data & NEXT_HOP_MASK,)))
         elif name == COMMIT:
-            fields = (data & 0x3F, (data >> 8) & 0xF, (data >> 16) & 1)
+            if data & ROUTE_FORM:
+                fields = (1, data >> ROUTE_TABLE_LSB & 0xF, 0, 0, 0)
+            else:
+                fields = (0, 0, data & 0x3F, (data >> 8) & 0xF, (data >> 16) & 1)
             self.expect_command(nxt, Command("commit", fields))
             self.wait_commit = True
             return None
@@ -273,11 +307,18 @@ class CsrModel:
         elif name == DESC_DATA1:
             r["desc_high"] = data & DESC_HIGH_MASK
         elif name == DESC_WRITE:
-            profile, tree = data & 0x3F, (data >> 8) & 0x3
-            if profile >= p.profiles or tree >= p.trees:
-                return SLVERR
             descriptor = (r["desc_high"] << 32) | r["desc_low"]
-            self.expect_command(nxt, Command("desc", (profile, tree, descriptor)))
+            if data & ROUTE_FORM:
+                table = data >> ROUTE_TABLE_LSB & 0xF
+                if table >= p.route_tables:
+                    return SLVERR
+                fields = (1, table, 0, 0, descriptor)
+            else:
+                profile, tree = data & 0x3F, (data >> 8) & 0x3
+                if profile >= p.profiles or tree >= p.trees:
+                    return SLVERR
+                fields = (0, 0, profile, tree, descriptor)
+            self.expect_command(nxt, Command("desc", fields))
         elif name == REGION_SELECT:
             r["region_index"] = data & 0x7F
             r["region_pipeline"] = (data >> 8) & 0x3
@@ -306,6 +347,20 @@ class CsrModel:
             if index >= p.profiles:
                 return SLVERR
             self.expect_command(nxt, Command("default", (index, data & ACTION_MASK)))
+        elif name == ROUTE_SELECT:
+            fields = route_select_fields(data)
+            ipv4_table, ipv4_enable, ipv6_table, ipv6_enable = fields
+            if index >= p.profiles:
+                return SLVERR
+            if (ipv4_enable and ipv4_table >= p.route_tables) or (
+                ipv6_enable and ipv6_table >= p.route_tables
+            ):
+                return SLVERR
+            self.expect_command(nxt, Command("route_select", (index,) + fields))
+        elif name == DEFAULT_NEXT_HOP:
+            if index >= p.profiles:
+                return SLVERR
+            self.expect_command(nxt, Command("next_hop", (index, data & NEXT_HOP_MASK)))
         elif name == SCRUB_CONTROL:
             r["scrub_enable"] = data & 1
             r["scrub_interval"] = data >> 16 & 0xFFFF
@@ -412,6 +467,9 @@ class CsrModel:
             counts=list(self.counts),
             fail_action=stubs.fail_action,
             default_staged=list(stubs.default_staged),
+            fail_next_hop=stubs.fail_next_hop,
+            route_select_staged=list(stubs.route_select_staged),
+            next_hop_staged=list(stubs.next_hop_staged),
             region_bounds=stubs.region_bounds.get(key, 0),
             region_state=stubs.region_state_of(key),
             region_pending=stubs.region_pending_of(key),
@@ -438,7 +496,7 @@ class CsrModel:
             value = p.profiles | p.trees << 8 | p.leaf_size << 12 | p.spill << 16
             return value | LATENCY << 24, OKAY
         if name == CONFIG1:
-            return p.rules | p.regions << 17, OKAY
+            return p.rules | p.regions << 17 | p.route_tables << 25, OKAY
         if name == STATUS:
             return snap.init_done | snap.update_idle << 1, OKAY
         if name == INT_STATUS:
@@ -447,6 +505,16 @@ class CsrModel:
             return r["int_enable"], OKAY
         if name == FAIL_ACTION:
             return snap.fail_action, OKAY
+        if name == FAIL_NEXT_HOP:
+            return snap.fail_next_hop, OKAY
+        if name == ROUTE_SELECT:
+            if index >= p.profiles:
+                return 0, SLVERR
+            return route_select_word(snap.route_select_staged[index]), OKAY
+        if name == DEFAULT_NEXT_HOP:
+            if index >= p.profiles:
+                return 0, SLVERR
+            return snap.next_hop_staged[index], OKAY
         if name == COMMIT_STATUS:
             return r["commit_code"] | r["commit_refusals"] << 16, OKAY
         if name == DESC_DATA0:

@@ -7,6 +7,7 @@ module sk_csr_tb
     parameter int RULES = 32768,
     parameter int SPILL = 64,
     parameter int REGIONS = 2 * PROFILES,
+    parameter int ROUTE_TABLES = 4,
     localparam int LOST_W = $clog2(2 * (MAX_TREES * TREE_MEMS + 1) + 1)
 ) (
     input logic clk,
@@ -35,6 +36,8 @@ module sk_csr_tb
 
     // descriptors and actions
     output logic                     desc_write_valid,
+    output logic                     desc_write_route,
+    output logic [ROUTE_TABLE_W-1:0] desc_write_route_table,
     output logic [    PROFILE_W-1:0] desc_write_profile,
     output logic [       TREE_W-1:0] desc_write_tree,
     output logic [       DESC_W-1:0] desc_write_descriptor,
@@ -47,13 +50,34 @@ module sk_csr_tb
     output logic [ACTION_DATA_W-1:0] fail_write_action,
     input  logic [ACTION_DATA_W-1:0] fail_action,
 
+    // route selects and next hops
+    output logic                     route_select_write_valid,
+    output logic [    PROFILE_W-1:0] route_select_write_profile,
+    output logic [ROUTE_TABLE_W-1:0] route_select_write_ipv4_table,
+    output logic                     route_select_write_ipv4_enable,
+    output logic [ROUTE_TABLE_W-1:0] route_select_write_ipv6_table,
+    output logic                     route_select_write_ipv6_enable,
+    input  logic [ROUTE_TABLE_W-1:0] route_select_staged_ipv4_table,
+    input  logic                     route_select_staged_ipv4_enable,
+    input  logic [ROUTE_TABLE_W-1:0] route_select_staged_ipv6_table,
+    input  logic                     route_select_staged_ipv6_enable,
+    output logic                     next_hop_write_valid,
+    output logic [    PROFILE_W-1:0] next_hop_write_profile,
+    output logic [   NEXT_HOP_W-1:0] next_hop_write_next_hop,
+    input  logic [   NEXT_HOP_W-1:0] next_hop_staged,
+    output logic                     fail_hop_write_valid,
+    output logic [   NEXT_HOP_W-1:0] fail_hop_write_next_hop,
+    input  logic [   NEXT_HOP_W-1:0] fail_next_hop,
+
     // commits
-    output logic                 commit_req_valid,
-    output logic [PROFILE_W-1:0] commit_req_profile,
-    output logic [MAX_TREES-1:0] commit_req_tree_mask,
-    output logic                 commit_req_spill,
-    input  logic                 commit_rsp_valid,
-    input  logic [          3:0] commit_rsp_code,
+    output logic                     commit_req_valid,
+    output logic                     commit_req_route,
+    output logic [ROUTE_TABLE_W-1:0] commit_req_route_table,
+    output logic [    PROFILE_W-1:0] commit_req_profile,
+    output logic [    MAX_TREES-1:0] commit_req_tree_mask,
+    output logic                     commit_req_spill,
+    input  logic                     commit_rsp_valid,
+    input  logic [              3:0] commit_rsp_code,
 
     // regions
     output logic                bounds_write_valid,
@@ -130,6 +154,10 @@ module sk_csr_tb
   desc_write_t desc_write;
   default_write_t default_write;
   fail_write_t fail_write;
+  route_select_write_t route_select_write;
+  route_select_t route_select_staged;
+  next_hop_write_t next_hop_write;
+  fail_hop_write_t fail_hop_write;
   commit_req_t commit_req;
   commit_rsp_t commit_rsp;
   bounds_write_t bounds_write;
@@ -139,100 +167,116 @@ module sk_csr_tb
 
   assign commit_rsp = '{valid: commit_rsp_valid, code: commit_code_e'(commit_rsp_code)};
 
+  always_comb begin
+    route_select_staged.ipv4_table  = route_select_staged_ipv4_table;
+    route_select_staged.ipv4_enable = route_select_staged_ipv4_enable;
+    route_select_staged.ipv6_table  = route_select_staged_ipv6_table;
+    route_select_staged.ipv6_enable = route_select_staged_ipv6_enable;
+  end
+
   sk_csr #(
-      .PROFILES (PROFILES),
-      .TREES    (TREES),
-      .LEAF_SIZE(LEAF_SIZE),
-      .RULES    (RULES),
-      .SPILL    (SPILL),
-      .REGIONS  (REGIONS),
-      .LOST_W   (LOST_W)
+      .PROFILES    (PROFILES),
+      .TREES       (TREES),
+      .LEAF_SIZE   (LEAF_SIZE),
+      .RULES       (RULES),
+      .SPILL       (SPILL),
+      .REGIONS     (REGIONS),
+      .ROUTE_TABLES(ROUTE_TABLES),
+      .LOST_W      (LOST_W)
   ) u_csr (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_csr_awaddr      (s_csr_awaddr),
-      .i_csr_awprot      (s_csr_awprot),
-      .i_csr_awvalid     (s_csr_awvalid),
-      .o_csr_awready     (s_csr_awready),
-      .i_csr_wdata       (s_csr_wdata),
-      .i_csr_wstrb       (s_csr_wstrb),
-      .i_csr_wvalid      (s_csr_wvalid),
-      .o_csr_wready      (s_csr_wready),
-      .o_csr_bresp       (s_csr_bresp),
-      .o_csr_bvalid      (s_csr_bvalid),
-      .i_csr_bready      (s_csr_bready),
-      .i_csr_araddr      (s_csr_araddr),
-      .i_csr_arprot      (s_csr_arprot),
-      .i_csr_arvalid     (s_csr_arvalid),
-      .o_csr_arready     (s_csr_arready),
-      .o_csr_rdata       (s_csr_rdata),
-      .o_csr_rresp       (s_csr_rresp),
-      .o_csr_rvalid      (s_csr_rvalid),
-      .i_csr_rready      (s_csr_rready),
-      .o_desc_write      (desc_write),
-      .o_default_write   (default_write),
-      .o_default_select  (default_select),
-      .i_default_staged  (action_t'(default_staged)),
-      .o_fail_write      (fail_write),
-      .i_fail_action     (action_t'(fail_action)),
-      .o_commit_req      (commit_req),
-      .i_commit_rsp      (commit_rsp),
-      .o_bounds_write    (bounds_write),
-      .i_bounds_done     (bounds_done),
-      .i_bounds_ok       (bounds_ok),
-      .o_region_pipeline (region_pipeline),
-      .o_region_index    (region_index),
-      .o_region_mem      (region_mem_sel),
-      .i_region_bounds   (bounds_t'(region_bounds)),
-      .i_region_state    (region_state_e'(region_state)),
-      .i_region_pending  (region_pending),
-      .o_spill_load      (spill_load),
-      .i_spill_load_ok   (spill_load_ok),
-      .o_spill_disarm    (spill_disarm),
-      .o_spill_select    (spill_select),
-      .i_spill_state     (spill_state),
-      .i_init_done       (init_done),
-      .i_update_idle     (update_idle),
-      .i_key_accepted    (key_accepted),
-      .i_events          (result_events_t'(events)),
-      .i_image_error     (image_error),
-      .i_epoch           (epoch),
-      .o_scrub_enable    (scrub_enable),
-      .o_scrub_interval  (scrub_interval),
-      .i_scrub_passes    (scrub_passes),
-      .o_inject          (inject),
-      .o_inject_arm      (inject_arm),
-      .o_inject_mem_id   (inject_mem_id),
-      .o_inject_two      (inject_two),
-      .o_inject_pos0     (inject_pos0),
-      .o_inject_pos1     (inject_pos1),
-      .i_inject_armed    (inject_armed),
-      .i_corrected       (corrected),
-      .i_corr_last_valid (corr_last_valid),
-      .i_corr_last_mem_id(corr_last_mem_id),
-      .i_corr_last_row   (corr_last_row),
-      .o_ue_pop          (ue_pop),
-      .i_ue_head_valid   (ue_head_valid),
-      .i_ue_head_scrub   (ue_head_scrub),
-      .i_ue_head_mem_id  (ue_head_mem_id),
-      .i_ue_head_row     (ue_head_row),
-      .i_ue_count        (ue_count),
-      .i_ue_lost         (ue_lost),
-      .i_uncorrectable   (uncorrectable),
-      .i_log_overflow    (log_overflow),
-      .i_lost_count      (lost_count),
-      .o_snap            (snap),
-      .o_snap_rule       (snap_rule),
-      .i_snap_busy       (snap_busy),
-      .i_snap_valid      (snap_valid),
-      .i_snap_packets    (snap_packets),
-      .i_snap_bytes      (snap_bytes),
-      .i_snap_flags      (snap_flags),
-      .i_stats_saturated (stats_saturated),
-      .o_irq             (irq)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_csr_awaddr         (s_csr_awaddr),
+      .i_csr_awprot         (s_csr_awprot),
+      .i_csr_awvalid        (s_csr_awvalid),
+      .o_csr_awready        (s_csr_awready),
+      .i_csr_wdata          (s_csr_wdata),
+      .i_csr_wstrb          (s_csr_wstrb),
+      .i_csr_wvalid         (s_csr_wvalid),
+      .o_csr_wready         (s_csr_wready),
+      .o_csr_bresp          (s_csr_bresp),
+      .o_csr_bvalid         (s_csr_bvalid),
+      .i_csr_bready         (s_csr_bready),
+      .i_csr_araddr         (s_csr_araddr),
+      .i_csr_arprot         (s_csr_arprot),
+      .i_csr_arvalid        (s_csr_arvalid),
+      .o_csr_arready        (s_csr_arready),
+      .o_csr_rdata          (s_csr_rdata),
+      .o_csr_rresp          (s_csr_rresp),
+      .o_csr_rvalid         (s_csr_rvalid),
+      .i_csr_rready         (s_csr_rready),
+      .o_desc_write         (desc_write),
+      .o_default_write      (default_write),
+      .o_default_select     (default_select),
+      .i_default_staged     (action_t'(default_staged)),
+      .o_fail_write         (fail_write),
+      .i_fail_action        (action_t'(fail_action)),
+      .o_route_select_write (route_select_write),
+      .i_route_select_staged(route_select_staged),
+      .o_next_hop_write     (next_hop_write),
+      .i_next_hop_staged    (next_hop_staged),
+      .o_fail_hop_write     (fail_hop_write),
+      .i_fail_next_hop      (fail_next_hop),
+      .o_commit_req         (commit_req),
+      .i_commit_rsp         (commit_rsp),
+      .o_bounds_write       (bounds_write),
+      .i_bounds_done        (bounds_done),
+      .i_bounds_ok          (bounds_ok),
+      .o_region_pipeline    (region_pipeline),
+      .o_region_index       (region_index),
+      .o_region_mem         (region_mem_sel),
+      .i_region_bounds      (bounds_t'(region_bounds)),
+      .i_region_state       (region_state_e'(region_state)),
+      .i_region_pending     (region_pending),
+      .o_spill_load         (spill_load),
+      .i_spill_load_ok      (spill_load_ok),
+      .o_spill_disarm       (spill_disarm),
+      .o_spill_select       (spill_select),
+      .i_spill_state        (spill_state),
+      .i_init_done          (init_done),
+      .i_update_idle        (update_idle),
+      .i_key_accepted       (key_accepted),
+      .i_events             (result_events_t'(events)),
+      .i_image_error        (image_error),
+      .i_epoch              (epoch),
+      .o_scrub_enable       (scrub_enable),
+      .o_scrub_interval     (scrub_interval),
+      .i_scrub_passes       (scrub_passes),
+      .o_inject             (inject),
+      .o_inject_arm         (inject_arm),
+      .o_inject_mem_id      (inject_mem_id),
+      .o_inject_two         (inject_two),
+      .o_inject_pos0        (inject_pos0),
+      .o_inject_pos1        (inject_pos1),
+      .i_inject_armed       (inject_armed),
+      .i_corrected          (corrected),
+      .i_corr_last_valid    (corr_last_valid),
+      .i_corr_last_mem_id   (corr_last_mem_id),
+      .i_corr_last_row      (corr_last_row),
+      .o_ue_pop             (ue_pop),
+      .i_ue_head_valid      (ue_head_valid),
+      .i_ue_head_scrub      (ue_head_scrub),
+      .i_ue_head_mem_id     (ue_head_mem_id),
+      .i_ue_head_row        (ue_head_row),
+      .i_ue_count           (ue_count),
+      .i_ue_lost            (ue_lost),
+      .i_uncorrectable      (uncorrectable),
+      .i_log_overflow       (log_overflow),
+      .i_lost_count         (lost_count),
+      .o_snap               (snap),
+      .o_snap_rule          (snap_rule),
+      .i_snap_busy          (snap_busy),
+      .i_snap_valid         (snap_valid),
+      .i_snap_packets       (snap_packets),
+      .i_snap_bytes         (snap_bytes),
+      .i_snap_flags         (snap_flags),
+      .i_stats_saturated    (stats_saturated),
+      .o_irq                (irq)
   );
 
   assign desc_write_valid = desc_write.valid;
+  assign desc_write_route = desc_write.route;
+  assign desc_write_route_table = desc_write.route_table;
   assign desc_write_profile = desc_write.profile;
   assign desc_write_tree = desc_write.tree;
   assign desc_write_descriptor = desc_write.descriptor;
@@ -241,7 +285,20 @@ module sk_csr_tb
   assign default_write_action = default_write.action;
   assign fail_write_valid = fail_write.valid;
   assign fail_write_action = fail_write.action;
+  assign route_select_write_valid = route_select_write.valid;
+  assign route_select_write_profile = route_select_write.profile;
+  assign route_select_write_ipv4_table = route_select_write.select.ipv4_table;
+  assign route_select_write_ipv4_enable = route_select_write.select.ipv4_enable;
+  assign route_select_write_ipv6_table = route_select_write.select.ipv6_table;
+  assign route_select_write_ipv6_enable = route_select_write.select.ipv6_enable;
+  assign next_hop_write_valid = next_hop_write.valid;
+  assign next_hop_write_profile = next_hop_write.profile;
+  assign next_hop_write_next_hop = next_hop_write.next_hop;
+  assign fail_hop_write_valid = fail_hop_write.valid;
+  assign fail_hop_write_next_hop = fail_hop_write.next_hop;
   assign commit_req_valid = commit_req.valid;
+  assign commit_req_route = commit_req.route;
+  assign commit_req_route_table = commit_req.route_table;
   assign commit_req_profile = commit_req.profile;
   assign commit_req_tree_mask = commit_req.tree_mask;
   assign commit_req_spill = commit_req.spill;

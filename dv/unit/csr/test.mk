@@ -11,5 +11,5 @@ csr_$(1)_PYPATH := dv/unit/csr
 endef
 
 $(eval $(call csr_test,default,))
-$(eval $(call csr_test,small,PROFILES=1 TREES=1 LEAF_SIZE=4 RULES=1024 SPILL=16 REGIONS=2))
-$(eval $(call csr_test,wide,PROFILES=64 TREES=3 SPILL=40 REGIONS=128))
+$(eval $(call csr_test,small,PROFILES=1 TREES=1 LEAF_SIZE=4 RULES=1024 SPILL=16 REGIONS=2 ROUTE_TABLES=1))
+$(eval $(call csr_test,wide,PROFILES=64 TREES=3 SPILL=40 REGIONS=128 ROUTE_TABLES=16))

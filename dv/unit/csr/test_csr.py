@@ -8,12 +8,39 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 import csr_model as m
 
 COMMAND_SIGNALS = {
-    "desc": ("desc_write_valid", ("desc_write_profile", "desc_write_tree", "desc_write_descriptor")),
+    "desc": (
+        "desc_write_valid",
+        (
+            "desc_write_route",
+            "desc_write_route_table",
+            "desc_write_profile",
+            "desc_write_tree",
+            "desc_write_descriptor",
+        ),
+    ),
     "default": ("default_write_valid", ("default_write_profile", "default_write_action")),
     "fail": ("fail_write_valid", ("fail_write_action",)),
+    "route_select": (
+        "route_select_write_valid",
+        (
+            "route_select_write_profile",
+            "route_select_write_ipv4_table",
+            "route_select_write_ipv4_enable",
+            "route_select_write_ipv6_table",
+            "route_select_write_ipv6_enable",
+        ),
+    ),
+    "next_hop": ("next_hop_write_valid", ("next_hop_write_profile", "next_hop_write_next_hop")),
+    "fail_hop": ("fail_hop_write_valid", ("fail_hop_write_next_hop",)),
     "commit": (
         "commit_req_valid",
-        ("commit_req_profile", "commit_req_tree_mask", "commit_req_spill"),
+        (
+            "commit_req_route",
+            "commit_req_route_table",
+            "commit_req_profile",
+            "commit_req_tree_mask",
+            "commit_req_spill",
+        ),
     ),
     "bounds": (
         "bounds_write_valid",
@@ -57,6 +84,9 @@ class Stubs:
     def reset(self):
         self.fail_action = m.ACTION_RESET
         self.default_staged = [m.ACTION_RESET] * 64
+        self.fail_next_hop = 0
+        self.route_select_staged = [(0, 0, 0, 0)] * 64
+        self.next_hop_staged = [0] * 64
         self.commit_due = None
         self.bounds_due = None
         self.passes = 0
@@ -160,6 +190,7 @@ class CsrBench:
             rules=int(dut.RULES.value),
             spill=int(dut.SPILL.value),
             regions=int(dut.REGIONS.value),
+            route_tables=int(dut.ROUTE_TABLES.value),
         )
         self.model = m.CsrModel(self.params)
         self.stubs = Stubs(self.params, self.rng)
@@ -182,6 +213,7 @@ class CsrBench:
         self.commit_b_cycles = []
         self.errors = []
         self.commands_seen = 0
+        self.command_log = []
         self.handshake_cycles = []
         self.r_first = None
         self.status = {"init_done": 1, "update_idle": 1, "epoch": 0}
@@ -205,7 +237,9 @@ class CsrBench:
         for name in "awaddr awprot awvalid wdata wstrb wvalid bready araddr arprot arvalid rready".split():
             getattr(dut, "s_csr_" + name).value = 0
         for name in (
-            "default_staged fail_action commit_rsp_valid commit_rsp_code bounds_done bounds_ok "
+            "default_staged fail_action route_select_staged_ipv4_table "
+            "route_select_staged_ipv4_enable route_select_staged_ipv6_table "
+            "route_select_staged_ipv6_enable next_hop_staged fail_next_hop commit_rsp_valid commit_rsp_code bounds_done bounds_ok "
             "region_bounds region_state region_pending spill_load_ok spill_state init_done "
             "update_idle key_accepted events image_error epoch scrub_passes inject_armed corrected "
             "corr_last_valid corr_last_mem_id corr_last_row ue_head_valid ue_head_scrub "
@@ -283,6 +317,13 @@ class CsrBench:
         select = int(dut.default_select.value)
         dut.default_staged.value = stubs.default_staged[select]
         dut.fail_action.value = stubs.fail_action
+        for name, value in zip(
+            ("ipv4_table", "ipv4_enable", "ipv6_table", "ipv6_enable"),
+            stubs.route_select_staged[select],
+        ):
+            getattr(dut, f"route_select_staged_{name}").value = value
+        dut.next_hop_staged.value = stubs.next_hop_staged[select]
+        dut.fail_next_hop.value = stubs.fail_next_hop
         key = (int(dut.region_pipeline.value), int(dut.region_index.value), int(dut.region_mem.value))
         dut.region_bounds.value = stubs.region_bounds_of(key)
         dut.region_state.value = stubs.region_state_of(key)
@@ -315,7 +356,7 @@ class CsrBench:
         quiet = self.quiet_events
         key_accepted = int(not quiet and rng.random() < self.event_rate)
         events = 0 if quiet else sum(
-            1 << bit for bit in range(7) if rng.random() < self.event_rate / 2
+            1 << bit for bit in range(m.EVENT_BITS) if rng.random() < self.event_rate / 2
         )
         image_error = int(not quiet and rng.random() < self.image_error_rate)
         dut.key_accepted.value = key_accepted
@@ -510,6 +551,7 @@ class CsrBench:
                 f"command {[str(c) for c in seen]}, expected {expected}",
             )
         self.commands_seen += len(seen)
+        self.command_log.extend(seen)
         self.observed_commands = seen
 
         # interrupt follows the visible registers
@@ -549,9 +591,17 @@ class CsrBench:
                 stubs.default_staged[profile] = action
             elif command.kind == "fail":
                 stubs.fail_action = command.fields[0]
+            elif command.kind == "route_select":
+                profile = command.fields[0]
+                stubs.route_select_staged[profile] = command.fields[1:]
+            elif command.kind == "next_hop":
+                profile, next_hop = command.fields
+                stubs.next_hop_staged[profile] = next_hop
+            elif command.kind == "fail_hop":
+                stubs.fail_next_hop = command.fields[0]
             elif command.kind == "commit":
                 low, high = self.commit_delay
-                code = 0 if rng.random() < 0.6 else rng.randrange(1, 6)
+                code = 0 if rng.random() < 0.6 else rng.randrange(1, 8)
                 stubs.commit_due = (cycle + rng.randint(low, high), code)
             elif command.kind == "bounds":
                 pipeline, region, mem, bounds = command.fields
@@ -569,10 +619,29 @@ def all_offsets(params):
     offsets = sorted(m.SINGLE)
     offsets += [m.SPILL_STAGE + 4 * i for i in range(m.STAGE_WORDS)]
     offsets += [m.DEFAULT_ACTION + 4 * p for p in range(64)]
+    offsets += [m.ROUTE_SELECT + 4 * p for p in range(64)]
+    offsets += [m.DEFAULT_NEXT_HOP + 4 * p for p in range(64)]
     offsets += [m.COUNTERS + 4 * i for i in range(16)]
     offsets += [m.SCRUB_CONTROL + 4 * i for i in range(16)]
     offsets += [m.STATS_CMD + 4 * i for i in range(8)]
     return sorted(set(offsets))
+
+
+def random_table(bench):
+    """A table number, now and then one at or above ROUTE_TABLES."""
+    rng = bench.rng
+    if rng.random() < 0.2:
+        return rng.randrange(16)
+    return rng.randrange(bench.params.route_tables)
+
+
+def random_route_select(bench):
+    rng = bench.rng
+    data = random_table(bench) | random_table(bench) << 8
+    data |= int(rng.random() < 0.6) << 7 | int(rng.random() < 0.6) << 15
+    if rng.random() < 0.2:
+        data |= rng.getrandbits(32) & ~0x8F8F
+    return data
 
 
 def random_write(bench):
@@ -591,12 +660,19 @@ def random_write(bench):
                 m.SPILL_SELECT, m.ID, m.COUNTERS, m.REGION_STATE,
                 m.SPILL_STAGE + 4 * rng.randrange(16), m.DEFAULT_ACTION + 4 * rng.randrange(64),
                 m.SCRUB_CONTROL, m.INJECT, m.INJECT_POS, m.STATS_CMD, m.UE_LOG, m.STATS_STATUS,
+                m.FAIL_NEXT_HOP, m.ROUTE_SELECT + 4 * rng.randrange(64),
+                m.DEFAULT_NEXT_HOP + 4 * rng.randrange(64),
             ]
         )
     if address == m.DESC_WRITE or address == m.COMMIT:
         data = rng.randrange(64) if rng.random() < 0.5 else rng.randrange(p.profiles)
         data |= rng.randrange(4) << 8 if address == m.DESC_WRITE else rng.randrange(16) << 8
         data |= rng.randrange(2) << 16
+        if rng.random() < 0.3:
+            data |= m.ROUTE_FORM | random_table(bench) << m.ROUTE_TABLE_LSB
+            data |= rng.getrandbits(8) << 16
+    elif m.ROUTE_SELECT <= address < m.ROUTE_SELECT + 0x100:
+        data = random_route_select(bench)
     elif address == m.REGION_SELECT:
         data = rng.randrange(p.regions + 2) | rng.randrange(4) << 8 | rng.randrange(11) << 12
     elif address in (m.SPILL_LOAD, m.SPILL_DISARM):
@@ -640,7 +716,16 @@ async def reset_values(dut):
     assert by_address[m.INT_ENABLE]["data"] == 0
     assert by_address[m.COUNTERS + 4 * 7]["resp"] == m.OKAY
     assert by_address[m.COUNTERS + 4 * 10]["resp"] == m.OKAY
-    assert by_address[m.COUNTERS + 4 * 11]["resp"] == m.DECERR
+    assert by_address[m.COUNTERS + 4 * 12]["resp"] == m.OKAY
+    for index in (13, 14, 15):
+        assert by_address[m.COUNTERS + 4 * index]["resp"] == m.DECERR
+    assert by_address[m.CONFIG1]["data"] >> 25 == bench.params.route_tables
+    assert (by_address[m.FAIL_NEXT_HOP]["data"], by_address[m.FAIL_NEXT_HOP]["resp"]) == (0, m.OKAY)
+    for profile in range(64):
+        for base in (m.ROUTE_SELECT, m.DEFAULT_NEXT_HOP):
+            read = by_address[base + 4 * profile]
+            expect = m.OKAY if profile < bench.params.profiles else m.SLVERR
+            assert (read["data"], read["resp"]) == (0, expect), (hex(base), profile, read)
     assert by_address[m.COMMIT]["resp"] == m.SLVERR
     assert by_address[m.STATS_CMD]["resp"] == m.SLVERR
     assert by_address[0x0308]["resp"] == m.DECERR
@@ -657,7 +742,7 @@ async def write_refusals(dut):
     writes = [
         bench.queue_write(m.ID, 1),
         bench.queue_write(m.COUNTERS, 1),
-        bench.queue_write(m.COUNTERS + 4 * 11, 1),
+        bench.queue_write(m.COUNTERS + 4 * 13, 1),
         bench.queue_write(0x0308, 1),
         bench.queue_write(m.SPILL_SELECT, 5, strobe=0x7),
         bench.queue_write(m.DESC_WRITE, p.profiles),
@@ -790,6 +875,7 @@ async def interrupts_and_counters(dut):
     bench.finish()
     counts = [r["data"] for r in bench.read_results[-len(m.MAPPED_COUNTERS):]]
     assert counts[0] > 100 and counts[m.COUNT_COMMIT_REFUSALS] > 0, counts
+    assert counts[m.COUNT_ROUTE_HITS] > 0 and counts[m.COUNT_ROUTE_MISSES] > 0, counts
     assert counts[m.COUNT_CORRECTED] > 0, counts
     # several reports lost in one cycle count one each
     assert counts[m.COUNT_LOST_REPORTS] > 130, counts
@@ -924,3 +1010,56 @@ async def stats_snapshots(dut):
     assert held > 5, held
     statuses = [r["data"] for r in bench.read_results if r["address"] == m.STATS_STATUS]
     assert 2 in statuses and any(s & 1 for s in statuses), statuses
+
+
+@cocotb.test()
+async def route_registers(dut):
+    bench = await start(dut, 13)
+    rng = bench.rng
+    p = bench.params
+    tables = p.route_tables
+
+    # every profile index, with staged values read back
+    for profile in range(64):
+        bench.queue_write(m.ROUTE_SELECT + 4 * profile, random_route_select(bench))
+        bench.queue_write(m.DEFAULT_NEXT_HOP + 4 * profile, rng.getrandbits(32))
+        bench.queue_read(m.ROUTE_SELECT + 4 * profile)
+        bench.queue_read(m.DEFAULT_NEXT_HOP + 4 * profile)
+    await bench.drain()
+
+    # every table number in each family, enabled and disabled
+    selects = []
+    for table in range(16):
+        for shift in (0, 8):
+            for enable in (0, 1):
+                data = (table | enable << 7) << shift
+                selects.append((table, enable, bench.queue_write(m.ROUTE_SELECT, data)))
+                bench.queue_read(m.ROUTE_SELECT)
+
+    # route forms of DESC_WRITE and COMMIT, with the other bits set at random
+    descs = []
+    for table in range(16):
+        bench.queue_write(m.DESC_DATA0, rng.getrandbits(32))
+        bench.queue_write(m.DESC_DATA1, rng.getrandbits(32))
+        word = m.ROUTE_FORM | table << m.ROUTE_TABLE_LSB | rng.getrandbits(24)
+        descs.append((table, bench.queue_write(m.DESC_WRITE, word)))
+        bench.queue_write(m.COMMIT, m.ROUTE_FORM | table << m.ROUTE_TABLE_LSB | rng.getrandbits(24))
+
+    # fail next hop written back to back and read between
+    bench.w_delays = [0]
+    for _ in range(8):
+        bench.queue_write(m.FAIL_NEXT_HOP, rng.getrandbits(32))
+        bench.queue_read(m.FAIL_NEXT_HOP)
+    bench.queue_read(m.CONFIG1)
+    await bench.drain()
+    bench.finish()
+
+    for table, enable, write in selects:
+        expect = m.SLVERR if enable and table >= tables else m.OKAY
+        assert write["resp"] == expect, (table, enable, write)
+    for table, write in descs:
+        assert write["resp"] == (m.SLVERR if table >= tables else m.OKAY), (table, write)
+    # a route commit names its table and nothing else, in range or not
+    route_commits = [c.fields for c in bench.command_log if c.kind == "commit" and c.fields[0]]
+    assert route_commits == [(1, table, 0, 0, 0) for table in range(16)], route_commits
+    assert bench.read_results[-1]["data"] >> 25 == tables

@@ -1,7 +1,8 @@
 """Front end, merge and result queue, as the specification states them.
 
 The testbench stubs take each tree's and the spill bank's answer from the key,
-so only the root versions, the merge rules and the action memory are modelled.
+so only the root versions, the merge rules, the route result and the action
+memory are modelled.
 """
 
 from dataclasses import dataclass, field
@@ -100,6 +101,22 @@ class Result:
         )
 
 
+@dataclass(frozen=True)
+class Route:
+    route_hit: int = 0
+    route_id: int = 0
+    next_hop: int = 0
+
+    def pack(self):
+        return self.next_hop | self.route_id << 16 | self.route_hit << 31
+
+    @staticmethod
+    def unpack(word):
+        return Route(
+            route_hit=(word >> 31) & 1, route_id=(word >> 16) & 0x7FFF, next_hop=word & 0xFFFF
+        )
+
+
 @dataclass
 class Outcome:
     """Everything a key produces, as predicted at its acceptance."""
@@ -111,6 +128,9 @@ class Outcome:
     frame_length: int
     report: tuple = None  # (row, uncorrectable) of an action read error
     ties: tuple = ()  # "spill" or "tree" where the winner took a tie
+    route: Route = Route()
+    route_kind: str = "none"  # "hit", "miss", "no_table" or "error"
+    route_notes: list = field(default_factory=list)
 
 
 @dataclass
@@ -124,6 +144,13 @@ class RootState:
     current: list = None
     fail: int = ACTION_RESET
     epoch: int = 0
+    route_tables: int = 4
+    # route selects are (ipv4 table, ipv4 enable, ipv6 table, ipv6 enable)
+    route_staged: list = None
+    route_current: list = None
+    hop_staged: list = None
+    hop_current: list = None
+    fail_hop: int = 0
 
     def __post_init__(self):
         for profile in range(self.profiles):
@@ -131,8 +158,16 @@ class RootState:
                 self.banks[profile, tree] = [(0, 0), (0, 0)]
                 self.select[profile, tree] = 0
                 self.armed[profile, tree] = 0
+        for table in range(self.route_tables):
+            self.banks["route", table] = [(0, 0), (0, 0)]
+            self.select["route", table] = 0
+            self.armed["route", table] = 0
         self.staged = [ACTION_RESET] * self.profiles
         self.current = [ACTION_RESET] * self.profiles
+        self.route_staged = [(0, 0, 0, 0)] * self.profiles
+        self.route_current = [(0, 0, 0, 0)] * self.profiles
+        self.hop_staged = [0] * self.profiles
+        self.hop_current = [0] * self.profiles
 
     def visible(self, profile, tree):
         return self.banks[profile, tree][self.select[profile, tree]]
@@ -142,15 +177,16 @@ class RootState:
 
 
 class FrontModel:
-    def __init__(self, profiles, trees, rules):
+    def __init__(self, profiles, trees, rules, route_tables):
         self.profiles = profiles
         self.trees = trees
+        self.route_tables = route_tables
         self.action_rows = 2 * rules // ACTION_WORDS
         self.code_w = secded_code_width(ACTION_DATA_W)
         self.reset()
 
     def reset(self):
-        self.root = RootState(self.profiles, self.trees)
+        self.root = RootState(self.profiles, self.trees, route_tables=self.route_tables)
         # row -> list of (value, state) with state "ok", "corrected" or "uncorrectable"
         self.ram = {}
 
@@ -160,6 +196,29 @@ class FrontModel:
             bank = 1 - self.root.select[profile, tree]
             self.root.banks[profile, tree][bank] = (valid, address)
             self.root.armed[profile, tree] = 1
+
+    def route_desc_write(self, table, valid, address):
+        if table < self.route_tables:
+            bank = 1 - self.root.select["route", table]
+            self.root.banks["route", table][bank] = (valid, address)
+            self.root.armed["route", table] = 1
+
+    def route_select_write(self, profile, select):
+        if profile < self.profiles:
+            self.root.route_staged[profile] = select
+
+    def next_hop_write(self, profile, next_hop):
+        if profile < self.profiles:
+            self.root.hop_staged[profile] = next_hop
+
+    def fail_hop_write(self, next_hop):
+        self.root.fail_hop = next_hop
+
+    def route_commit_point(self, table, epoch):
+        if table < self.route_tables:
+            self.root.select["route", table] ^= 1
+            self.root.armed["route", table] = 0
+        self.root.epoch = epoch
 
     def default_write(self, profile, action):
         if profile < self.profiles:
@@ -175,6 +234,8 @@ class FrontModel:
                     self.root.select[profile, tree] ^= 1
                     self.root.armed[profile, tree] = 0
             self.root.current[profile] = self.root.staged[profile]
+            self.root.route_current[profile] = self.root.route_staged[profile]
+            self.root.hop_current[profile] = self.root.hop_staged[profile]
         self.root.epoch = epoch
 
     def ram_write(self, row, words, flips=()):
@@ -229,16 +290,50 @@ class FrontModel:
         profile = key["profile"]
         common = dict(accept=cycle, epoch=root.epoch, frame_length=key["frame_length"])
 
+        failed_route = dict(route=Route(next_hop=root.fail_hop), route_kind="error")
         if profile >= self.profiles:
             result = Result(tag=tag, err_bad_key=1, action=root.fail)
-            return Outcome(result=result, kind="bad_key", **common)
+            return Outcome(result=result, kind="bad_key", **failed_route, **common)
+
+        # a profile that routes walks its key family's table in the last pipeline
+        last = self.trees - 1
+        ipv4_table, ipv4_enable, ipv6_table, ipv6_enable = root.route_current[profile]
+        routes = bool(ipv4_enable or ipv6_enable)
+        descs = [root.visible(profile, tree) for tree in range(self.trees)]
+        if routes:
+            enable, table = (ipv4_enable, ipv4_table) if key["ipv4"] else (ipv6_enable, ipv6_table)
+            descs[last] = root.visible("route", table) if enable else (0, 0)
 
         answers = []
         for tree in range(self.trees):
-            answers.append(self.tree_answer(key, tree, root.visible(profile, tree)))
+            answers.append(self.tree_answer(key, tree, descs[tree]))
         spill = self.spill_answer(key)
 
         tree_error = any(a is not None and a["uncorrectable"] for a in answers)
+
+        # the route walk never takes part in the rule winner
+        route_answer = None
+        if routes:
+            route_answer = answers[last]
+            answers[last] = None
+        notes = []
+        common["route_notes"] = notes
+        if route_answer is not None and route_answer["uncorrectable"]:
+            notes.append("route_walk_error")
+        if route_answer is not None and route_answer["hit"]:
+            rivals = [a for a in answers if a is not None and a["hit"]]
+            if spill["hit"]:
+                rivals.append(spill)
+            route_rank = (route_answer["prio"], route_answer["rule_id"])
+            if all(route_rank < (a["prio"], a["rule_id"]) for a in rivals):
+                notes.append("last_hit_masked")
+            routed = dict(
+                route=Route(1, route_answer["rule_id"], route_answer["action_index"]),
+                route_kind="hit",
+            )
+        else:
+            kind = "miss" if route_answer is not None else "no_table"
+            routed = dict(route=Route(next_hop=root.hop_current[profile]), route_kind=kind)
 
         # best tree, lowest (prio, rule_id), lower index on a tie
         best_tree = None
@@ -275,18 +370,20 @@ class FrontModel:
         common["ties"] = tuple(ties)
 
         if tree_error:
+            if routed["route_kind"] == "hit":
+                notes.append("route_hit_lost")
             result = Result(tag=tag, err_uncorrectable=1, action=root.fail)
-            return Outcome(result=result, kind="uncorrectable", **common)
+            return Outcome(result=result, kind="uncorrectable", **failed_route, **common)
 
         if winner is None:
             result = Result(tag=tag, action=root.current[profile])
-            return Outcome(result=result, kind="miss", **common)
+            return Outcome(result=result, kind="miss", **routed, **common)
 
         if winner == "spill":
             result = Result(
                 tag=tag, hit=1, spill_hit=1, rule_id=spill["rule_id"], action=spill["action"]
             )
-            return Outcome(result=result, kind="spill_hit", **common)
+            return Outcome(result=result, kind="spill_hit", **routed, **common)
 
         answer = answers[winner]
         row = (answer["action_index"] >> 2) % self.action_rows
@@ -294,7 +391,13 @@ class FrontModel:
         value, state = self.ram_word(row, word)
         report = None if state == "ok" else (row, int(state == "uncorrectable"))
         if state == "uncorrectable":
+            if routed["route_kind"] == "hit":
+                notes.append("route_hit_lost_to_action")
             result = Result(tag=tag, err_uncorrectable=1, action=root.fail)
-            return Outcome(result=result, kind="uncorrectable", report=report, **common)
+            return Outcome(
+                result=result, kind="uncorrectable", report=report, **failed_route, **common
+            )
+        if routed["route_kind"] == "hit":
+            notes.append("route_beside_rule_hit")
         result = Result(tag=tag, hit=1, rule_id=answer["rule_id"], action=value)
-        return Outcome(result=result, kind="tree_hit", report=report, **common)
+        return Outcome(result=result, kind="tree_hit", report=report, **routed, **common)

@@ -3,7 +3,8 @@ module sk_front_tb
 #(
     parameter int PROFILES = 12,
     parameter int TREES = 4,
-    parameter int RULES = 1024
+    parameter int RULES = 1024,
+    parameter int ROUTE_TABLES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,16 +15,19 @@ module sk_front_tb
     input  logic [KEY_W-1:0] i_key_tdata,
     output logic             o_key_accepted,
 
-    output logic             o_res_tvalid,
-    input  logic             i_res_tready,
-    output logic [RES_W-1:0] o_res_tdata,
+    output logic               o_res_tvalid,
+    input  logic               i_res_tready,
+    output logic [  RES_W-1:0] o_res_tdata,
+    output logic [TUSER_W-1:0] o_res_tuser,
 
-    input logic                 i_desc_write_valid,
-    input logic [PROFILE_W-1:0] i_desc_write_profile,
-    input logic [   TREE_W-1:0] i_desc_write_tree,
-    input logic                 i_desc_write_desc_valid,
-    input logic [    ROW_W-1:0] i_desc_write_address,
-    input logic [ REGION_W-1:0] i_desc_write_region,
+    input logic                     i_desc_write_valid,
+    input logic                     i_desc_write_route,
+    input logic [ROUTE_TABLE_W-1:0] i_desc_write_table,
+    input logic [    PROFILE_W-1:0] i_desc_write_profile,
+    input logic [       TREE_W-1:0] i_desc_write_tree,
+    input logic                     i_desc_write_desc_valid,
+    input logic [        ROW_W-1:0] i_desc_write_address,
+    input logic [     REGION_W-1:0] i_desc_write_region,
 
     input  logic                     i_default_write_valid,
     input  logic [    PROFILE_W-1:0] i_default_write_profile,
@@ -35,19 +39,44 @@ module sk_front_tb
     input  logic [ACTION_DATA_W-1:0] i_fail_write_action,
     output logic [ACTION_DATA_W-1:0] o_fail_action,
 
-    input logic                 i_point_valid,
-    input logic [PROFILE_W-1:0] i_point_profile,
-    input logic [MAX_TREES-1:0] i_point_mask,
-    input logic [  EPOCH_W-1:0] i_point_epoch,
-    input logic                 i_apply_valid,
-    input logic [PROFILE_W-1:0] i_apply_profile,
-    input logic [MAX_TREES-1:0] i_apply_mask,
-    input logic [  EPOCH_W-1:0] i_apply_epoch,
+    input  logic                     i_route_select_write_valid,
+    input  logic [    PROFILE_W-1:0] i_route_select_write_profile,
+    input  logic [ROUTE_TABLE_W-1:0] i_route_select_write_ipv4_table,
+    input  logic                     i_route_select_write_ipv4_enable,
+    input  logic [ROUTE_TABLE_W-1:0] i_route_select_write_ipv6_table,
+    input  logic                     i_route_select_write_ipv6_enable,
+    output logic [ROUTE_TABLE_W-1:0] o_route_select_staged_ipv4_table,
+    output logic                     o_route_select_staged_ipv4_enable,
+    output logic [ROUTE_TABLE_W-1:0] o_route_select_staged_ipv6_table,
+    output logic                     o_route_select_staged_ipv6_enable,
+    input  logic                     i_next_hop_write_valid,
+    input  logic [    PROFILE_W-1:0] i_next_hop_write_profile,
+    input  logic [   NEXT_HOP_W-1:0] i_next_hop_write_next_hop,
+    output logic [   NEXT_HOP_W-1:0] o_next_hop_staged,
+    input  logic                     i_fail_hop_write_valid,
+    input  logic [   NEXT_HOP_W-1:0] i_fail_hop_write_next_hop,
+    output logic [   NEXT_HOP_W-1:0] o_fail_next_hop,
 
-    input  logic [PROFILE_W-1:0] i_query_profile,
-    output logic [MAX_TREES-1:0] o_query_armed,
-    output logic [MAX_TREES-1:0] o_query_shadow_valid,
-    output logic [MAX_TREES-1:0] o_query_active_valid,
+    input logic                     i_point_valid,
+    input logic                     i_point_route,
+    input logic [ROUTE_TABLE_W-1:0] i_point_table,
+    input logic [    PROFILE_W-1:0] i_point_profile,
+    input logic [    MAX_TREES-1:0] i_point_mask,
+    input logic [      EPOCH_W-1:0] i_point_epoch,
+    input logic                     i_apply_valid,
+    input logic                     i_apply_route,
+    input logic [ROUTE_TABLE_W-1:0] i_apply_table,
+    input logic [    PROFILE_W-1:0] i_apply_profile,
+    input logic [    MAX_TREES-1:0] i_apply_mask,
+    input logic [      EPOCH_W-1:0] i_apply_epoch,
+
+    input  logic [    PROFILE_W-1:0] i_query_profile,
+    input  logic                     i_query_route,
+    input  logic [ROUTE_TABLE_W-1:0] i_query_table,
+    output logic [    MAX_TREES-1:0] o_query_armed,
+    output logic [    MAX_TREES-1:0] o_query_shadow_valid,
+    output logic [    MAX_TREES-1:0] o_query_active_valid,
+    output logic                     o_query_route_enabled,
 
     output logic               o_drain_busy,
     output logic [EPOCH_W-1:0] o_drain_oldest,
@@ -68,6 +97,8 @@ module sk_front_tb
     output logic                 o_events_miss,
     output logic                 o_events_uncorrectable,
     output logic                 o_events_bad_key,
+    output logic                 o_events_route_hit,
+    output logic                 o_events_route_miss,
     output logic                 o_stats_valid,
     output logic [RULE_ID_W-1:0] o_stats_rule_id,
     output logic [         15:0] o_stats_frame_length
@@ -90,13 +121,20 @@ module sk_front_tb
   action_t default_staged;
   fail_write_t fail_write;
   action_t fail_action;
+  route_select_write_t route_select_write;
+  route_select_t route_select_staged;
+  next_hop_write_t next_hop_write;
+  fail_hop_write_t fail_hop_write;
   commit_evt_t commit_point;
   commit_evt_t commit_apply;
+  commit_query_t query;
   desc_state_t query_state[MAX_TREES];
 
   always_comb begin
     desc_write = '0;
     desc_write.valid = i_desc_write_valid;
+    desc_write.route = i_desc_write_route;
+    desc_write.route_table = i_desc_write_table;
     desc_write.profile = i_desc_write_profile;
     desc_write.tree = i_desc_write_tree;
     desc_write.descriptor.valid = i_desc_write_desc_valid;
@@ -111,17 +149,39 @@ module sk_front_tb
     fail_write.valid = i_fail_write_valid;
     fail_write.action = action_t'(i_fail_write_action);
 
+    route_select_write.valid = i_route_select_write_valid;
+    route_select_write.profile = i_route_select_write_profile;
+    route_select_write.select.ipv4_table = i_route_select_write_ipv4_table;
+    route_select_write.select.ipv4_enable = i_route_select_write_ipv4_enable;
+    route_select_write.select.ipv6_table = i_route_select_write_ipv6_table;
+    route_select_write.select.ipv6_enable = i_route_select_write_ipv6_enable;
+
+    next_hop_write.valid = i_next_hop_write_valid;
+    next_hop_write.profile = i_next_hop_write_profile;
+    next_hop_write.next_hop = i_next_hop_write_next_hop;
+
+    fail_hop_write.valid = i_fail_hop_write_valid;
+    fail_hop_write.next_hop = i_fail_hop_write_next_hop;
+
     commit_point = '0;
     commit_point.valid = i_point_valid;
+    commit_point.route = i_point_route;
+    commit_point.route_table = i_point_table;
     commit_point.profile = i_point_profile;
     commit_point.tree_mask = i_point_mask;
     commit_point.epoch = i_point_epoch;
 
     commit_apply = '0;
     commit_apply.valid = i_apply_valid;
+    commit_apply.route = i_apply_route;
+    commit_apply.route_table = i_apply_table;
     commit_apply.profile = i_apply_profile;
     commit_apply.tree_mask = i_apply_mask;
     commit_apply.epoch = i_apply_epoch;
+
+    query.route = i_query_route;
+    query.route_table = i_query_table;
+    query.profile = i_query_profile;
   end
 
   sk_ingress #(
@@ -139,26 +199,34 @@ module sk_front_tb
   );
 
   sk_root #(
-      .PROFILES(PROFILES),
-      .TREES   (TREES)
+      .PROFILES    (PROFILES),
+      .TREES       (TREES),
+      .ROUTE_TABLES(ROUTE_TABLES)
   ) u_root (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_line          (line2),
-      .o_line          (line3),
-      .o_desc          (root_desc),
-      .o_next_desc     (),
-      .i_desc_write    (desc_write),
-      .i_default_write (default_write),
-      .i_default_select(i_default_select),
-      .o_default_staged(default_staged),
-      .i_fail_write    (fail_write),
-      .o_fail_action   (fail_action),
-      .i_commit_point  (commit_point),
-      .i_commit_apply  (commit_apply),
-      .i_query_profile (i_query_profile),
-      .o_query_state   (query_state),
-      .o_root_epoch    (root_epoch)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_line               (line2),
+      .o_line               (line3),
+      .o_desc               (root_desc),
+      .o_next_desc          (),
+      .i_desc_write         (desc_write),
+      .i_default_write      (default_write),
+      .i_default_select     (i_default_select),
+      .o_default_staged     (default_staged),
+      .i_route_select_write (route_select_write),
+      .i_next_hop_write     (next_hop_write),
+      .o_route_select_staged(route_select_staged),
+      .o_next_hop_staged    (o_next_hop_staged),
+      .i_fail_write         (fail_write),
+      .o_fail_action        (fail_action),
+      .i_fail_hop_write     (fail_hop_write),
+      .o_fail_next_hop      (o_fail_next_hop),
+      .i_commit_point       (commit_point),
+      .i_commit_apply       (commit_apply),
+      .i_query              (query),
+      .o_query_state        (query_state),
+      .o_query_route_enabled(o_query_route_enabled),
+      .o_root_epoch         (root_epoch)
   );
 
   sk_keyline u_keyline (
@@ -220,6 +288,7 @@ module sk_front_tb
   ecc_report_t report;
   logic result_push;
   result_t result;
+  route_result_t route;
   result_events_t events;
   stats_event_t stats;
 
@@ -238,6 +307,7 @@ module sk_front_tb
       .o_init_done   (mem_init_done),
       .o_push        (result_push),
       .o_result      (result),
+      .o_route       (route),
       .o_events      (events),
       .o_stats       (stats)
   );
@@ -247,9 +317,11 @@ module sk_front_tb
       .i_rst_n     (i_rst_n),
       .i_push      (result_push),
       .i_result    (result),
+      .i_route     (route),
       .o_res_tvalid(o_res_tvalid),
       .i_res_tready(i_res_tready),
       .o_res_tdata (o_res_tdata),
+      .o_res_tuser (o_res_tuser),
       .o_pop       (result_pop)
   );
 
@@ -257,6 +329,10 @@ module sk_front_tb
   always_comb begin
     o_default_staged = default_staged;
     o_fail_action = fail_action;
+    o_route_select_staged_ipv4_table = route_select_staged.ipv4_table;
+    o_route_select_staged_ipv4_enable = route_select_staged.ipv4_enable;
+    o_route_select_staged_ipv6_table = route_select_staged.ipv6_table;
+    o_route_select_staged_ipv6_enable = route_select_staged.ipv6_enable;
     for (int tree = 0; tree < MAX_TREES; tree++) begin
       o_query_armed[tree] = query_state[tree].armed;
       o_query_shadow_valid[tree] = query_state[tree].shadow_valid;
@@ -277,6 +353,8 @@ module sk_front_tb
     o_events_miss = events.miss;
     o_events_uncorrectable = events.uncorrectable;
     o_events_bad_key = events.bad_key;
+    o_events_route_hit = events.route_hit;
+    o_events_route_miss = events.route_miss;
     o_stats_valid = stats.valid;
     o_stats_rule_id = stats.rule_id;
     o_stats_frame_length = stats.frame_length;

@@ -13,6 +13,6 @@ $(1)_PYPATH := dv/unit/front dv/unit/tree
 $(1)_PARAMS := $(2)
 endef
 
-$(eval $(call front_test,front,PROFILES=12 TREES=4 RULES=1024))
-$(eval $(call front_test,front_wide,PROFILES=64 TREES=2 RULES=2048))
-$(eval $(call front_test,front_single,PROFILES=1 TREES=1 RULES=1024))
+$(eval $(call front_test,front,PROFILES=12 TREES=4 RULES=1024 ROUTE_TABLES=4))
+$(eval $(call front_test,front_wide,PROFILES=64 TREES=2 RULES=2048 ROUTE_TABLES=16))
+$(eval $(call front_test,front_single,PROFILES=1 TREES=1 RULES=1024 ROUTE_TABLES=1))

@@ -15,6 +15,7 @@ from front_model import (
     MEM_ID_ACTION,
     FrontModel,
     Result,
+    Route,
     pack_key,
 )
 from mem_bank import CORRECTED, FREED, LANDED, MEM_IDS, UNCORRECTABLE, pack_command
@@ -32,12 +33,20 @@ MNT_STATUS_DELAY = 2
 
 PULSE_INPUTS = {
     "i_desc_write_valid": 0,
+    "i_desc_write_route": 0,
     "i_default_write_valid": 0,
     "i_fail_write_valid": 0,
+    "i_route_select_write_valid": 0,
+    "i_next_hop_write_valid": 0,
+    "i_fail_hop_write_valid": 0,
     "i_point_valid": 0,
+    "i_point_route": 0,
     "i_apply_valid": 0,
+    "i_apply_route": 0,
     "i_mnt_cmd": 0,
 }
+
+ROUTE_SELECT_FIELDS = ("ipv4_table", "ipv4_enable", "ipv6_table", "ipv6_enable")
 
 HELD_INPUTS = {
     "i_rst_n": 0,
@@ -50,10 +59,23 @@ HELD_INPUTS = {
     "i_desc_write_desc_valid": 0,
     "i_desc_write_address": 0,
     "i_desc_write_region": 0,
+    "i_desc_write_table": 0,
     "i_default_write_profile": 0,
     "i_default_write_action": 0,
     "i_default_select": 0,
     "i_fail_write_action": 0,
+    "i_route_select_write_profile": 0,
+    "i_route_select_write_ipv4_table": 0,
+    "i_route_select_write_ipv4_enable": 0,
+    "i_route_select_write_ipv6_table": 0,
+    "i_route_select_write_ipv6_enable": 0,
+    "i_next_hop_write_profile": 0,
+    "i_next_hop_write_next_hop": 0,
+    "i_fail_hop_write_next_hop": 0,
+    "i_point_table": 0,
+    "i_apply_table": 0,
+    "i_query_route": 0,
+    "i_query_table": 0,
     "i_point_profile": 0,
     "i_point_mask": 0,
     "i_point_epoch": 0,
@@ -74,7 +96,8 @@ class FrontBench:
         self.profiles = int(dut.PROFILES.value)
         self.trees = int(dut.TREES.value)
         self.rules = int(dut.RULES.value)
-        self.model = FrontModel(self.profiles, self.trees, self.rules)
+        self.route_tables = int(dut.ROUTE_TABLES.value)
+        self.model = FrontModel(self.profiles, self.trees, self.rules, self.route_tables)
         self.held = dict(HELD_INPUTS)
         self.pulses = {}
         self.keys = deque()
@@ -126,6 +149,56 @@ class FrontBench:
             },
             lambda: self.model.desc_write(profile, tree, valid, address),
         )
+
+    def route_desc_write(self, cycle, table, valid, address):
+        self.schedule(
+            cycle,
+            {
+                "i_desc_write_valid": 1,
+                "i_desc_write_route": 1,
+                "i_desc_write_table": table,
+                "i_desc_write_profile": 0,
+                "i_desc_write_tree": 0,
+                "i_desc_write_desc_valid": valid,
+                "i_desc_write_address": address,
+                "i_desc_write_region": 0,
+            },
+            lambda: self.model.route_desc_write(table, valid, address),
+        )
+
+    def route_select_write(self, cycle, profile, select):
+        inputs = {"i_route_select_write_valid": 1, "i_route_select_write_profile": profile}
+        for name, value in zip(ROUTE_SELECT_FIELDS, select):
+            inputs[f"i_route_select_write_{name}"] = value
+        self.schedule(cycle, inputs, lambda: self.model.route_select_write(profile, select))
+
+    def next_hop_write(self, cycle, profile, next_hop):
+        self.schedule(
+            cycle,
+            {
+                "i_next_hop_write_valid": 1,
+                "i_next_hop_write_profile": profile,
+                "i_next_hop_write_next_hop": next_hop,
+            },
+            lambda: self.model.next_hop_write(profile, next_hop),
+        )
+
+    def fail_hop_write(self, cycle, next_hop):
+        self.schedule(
+            cycle,
+            {"i_fail_hop_write_valid": 1, "i_fail_hop_write_next_hop": next_hop},
+            lambda: self.model.fail_hop_write(next_hop),
+        )
+
+    def route_commit(self, cycle, table, epoch):
+        """A route commit carries profile 0, an empty mask and its table."""
+        fields = {"valid": 1, "route": 1, "profile": 0, "mask": 0, "epoch": epoch, "table": table}
+        self.schedule(
+            cycle,
+            {f"i_point_{name}": value for name, value in fields.items()},
+            lambda: self.model.route_commit_point(table, epoch),
+        )
+        self.schedule(cycle + 1, {f"i_apply_{name}": value for name, value in fields.items()})
 
     def default_write(self, cycle, profile, action):
         self.schedule(
@@ -237,6 +310,9 @@ class FrontBench:
             self.credit += 1
             self.accepts_at[cycle] = outcome
             self.seen[outcome.kind] += 1
+            self.seen[f"route_{outcome.route_kind}"] += 1
+            for note in outcome.route_notes:
+                self.seen[note] += 1
             for tie in outcome.ties:
                 self.seen[f"{tie}_tie"] += 1
             if outcome.report is not None:
@@ -264,13 +340,28 @@ class FrontBench:
                 f"staged default of profile {select} reads "
                 f"{int(dut.o_default_staged.value):#x}, expected {staged:#x}",
             )
+        if select < self.profiles:
+            got = tuple(
+                int(getattr(dut, f"o_route_select_staged_{name}").value)
+                for name in ROUTE_SELECT_FIELDS
+            ) + (int(dut.o_next_hop_staged.value),)
+            want = root.route_staged[select] + (root.hop_staged[select],)
+            self.check(got == want, f"staged route select and next hop {got}, expected {want}")
+        self.check(
+            int(dut.o_fail_next_hop.value) == root.fail_hop,
+            f"fail next hop reads {int(dut.o_fail_next_hop.value):#x}, expected {root.fail_hop:#x}",
+        )
         profile = self.held["i_query_profile"]
-        if profile < self.profiles:
+        route_table = self.held["i_query_table"] if self.held["i_query_route"] else None
+        if profile < self.profiles and (route_table is None or route_table < self.route_tables):
             armed = shadow = active = 0
             for tree in range(self.trees):
-                armed |= root.armed[profile, tree] << tree
-                shadow |= root.shadow(profile, tree)[0] << tree
-                active |= root.visible(profile, tree)[0] << tree
+                owner = (profile, tree)
+                if route_table is not None and tree == self.trees - 1:
+                    owner = ("route", route_table)
+                armed |= root.armed[owner] << tree
+                shadow |= root.banks[owner][1 - root.select[owner]][0] << tree
+                active |= root.banks[owner][root.select[owner]][0] << tree
             got = (
                 int(dut.o_query_armed.value),
                 int(dut.o_query_shadow_valid.value),
@@ -278,8 +369,14 @@ class FrontBench:
             )
             self.check(
                 got == (armed, shadow, active),
-                f"query of profile {profile}: armed, shadow, active {got}, "
+                f"query of profile {profile}, table {route_table}: armed, shadow, active {got}, "
                 f"expected {(armed, shadow, active)}",
+            )
+            _, ipv4_enable, _, ipv6_enable = root.route_staged[profile]
+            enabled = int(bool(ipv4_enable or ipv6_enable))
+            self.check(
+                int(dut.o_query_route_enabled.value) == enabled,
+                f"query of profile {profile}: route enabled {int(dut.o_query_route_enabled.value)}",
             )
 
     def check_result_port(self):
@@ -303,6 +400,13 @@ class FrontBench:
         self.check(
             got == head.result,
             f"key from cycle {head.accept}: result {got}, expected {head.result}",
+        )
+        tuser = int(dut.o_res_tuser.value)
+        self.check(tuser >> 32 == 0, f"key from cycle {head.accept}: TUSER {tuser:#x}")
+        route = Route.unpack(tuser)
+        self.check(
+            route == head.route,
+            f"key from cycle {head.accept}: route {route}, expected {head.route}",
         )
         if tready:
             if cycle == head.accept + LATENCY:
@@ -364,16 +468,18 @@ class FrontBench:
     def check_events(self):
         dut = self.dut
         outcome = self.pending_events.pop(self.cycle, None)
-        got = tuple(
-            int(getattr(dut, f"o_events_{name}").value)
-            for name in ("result", "hit", "spill_hit", "miss", "uncorrectable", "bad_key")
+        names = (
+            "result", "hit", "spill_hit", "miss", "uncorrectable", "bad_key", "route_hit",
+            "route_miss",
         )
+        got = tuple(int(getattr(dut, f"o_events_{name}").value) for name in names)
         stats = (int(dut.o_stats_valid.value),)
         if outcome is None:
-            self.check(got == (0,) * 6, f"events {got} without a result")
+            self.check(got == (0,) * len(names), f"events {got} without a result")
             self.check(stats == (0,), "statistics event without a result")
             return
         kind = outcome.kind
+        error = kind in ("uncorrectable", "bad_key")
         expect = (
             1,
             int(kind in ("tree_hit", "spill_hit")),
@@ -381,6 +487,8 @@ class FrontBench:
             int(kind == "miss"),
             int(kind == "uncorrectable"),
             int(kind == "bad_key"),
+            int(not error and outcome.route.route_hit),
+            int(not error and not outcome.route.route_hit),
         )
         self.check(got == expect, f"events {got}, expected {expect}")
         if outcome.result.hit:
@@ -772,4 +880,157 @@ async def test_merge_rules(dut):
     for name in cases:
         bench.check(bench.seen[name] > 0, f"case not reached: {name}")
     cocotb.log.info(f"merge cases {dict(bench.seen)}")
+    bench.finish()
+
+
+def random_select(rng, tables):
+    """A route select: (ipv4 table, ipv4 enable, ipv6 table, ipv6 enable)."""
+    choice = rng.random()
+    ipv4_enable = int(choice < 0.25 or 0.5 <= choice < 0.8)
+    ipv6_enable = int(0.25 <= choice < 0.8)
+    return rng.randrange(tables), ipv4_enable, rng.randrange(tables), ipv6_enable
+
+
+def route_key(rng, profiles, rows, trees, ipv4_rate=0.3):
+    """A key whose last pipeline answers like a route walk: mostly hits, a few
+    uncorrectable walks, beside rule answers in the other pipelines."""
+    prios = [0, 1, 2, 3, 1000, 40000]
+    controls = []
+    for tree in range(4):
+        last = tree == trees - 1
+        controls.append(
+            tree_control(
+                hit=int(rng.random() < (0.8 if last else 0.4)),
+                prio=rng.choice(prios),
+                rule_id=rng.randrange(1 << 15),
+                action_index=rng.randrange(rows * ACTION_WORDS),
+                uncorrectable=int(rng.random() < (0.04 if last else 0.01)),
+            )
+        )
+    spill = (int(rng.random() < 0.3), rng.choice(prios), rng.randrange(1 << 15))
+    if profiles < MAX_PROFILES and rng.random() < 0.04:
+        profile = rng.randrange(profiles, MAX_PROFILES)
+    else:
+        profile = rng.randrange(profiles)
+    return make_key(rng, profile, controls, spill, ipv4=int(rng.random() < ipv4_rate))
+
+
+@cocotb.test()
+async def test_route_merge(dut):
+    """Route results beside rule results: family selection, shared tables, route and
+    profile commits around their commit points, default and fail next hops, errors on
+    the route walk and on the action read, and the queue's route bits under
+    back-pressure."""
+    bench = await start(dut, 41)
+    rng = bench.rng
+    rows = 32
+    code_w = bench.model.code_w
+    profiles = bench.profiles
+    trees = bench.trees
+    tables = bench.route_tables
+
+    # row 5 word 1 holds a double error, so a rule hit there loses its route hit
+    await setup_rows(bench, rows, {5: (code_w + 4, code_w + 17)})
+
+    # rule trees, route selects and next hops of every profile
+    for profile in range(profiles):
+        for tree in range(trees):
+            bench.desc_write(bench.cycle + 1, profile, tree, 1, rng.randrange(1 << 16))
+            await bench.tick()
+        bench.default_write(bench.cycle + 1, profile, rng.getrandbits(ACTION_DATA_W))
+        bench.route_select_write(bench.cycle + 2, profile, random_select(rng, tables))
+        bench.next_hop_write(bench.cycle + 3, profile, rng.getrandbits(16))
+        bench.commit(bench.cycle + 4, profile, (1 << trees) - 1, 0)
+        await bench.ticks(6)
+
+    # every table gets a descriptor, a few of them invalid
+    for table in range(tables):
+        valid = int(rng.random() < 0.85)
+        bench.route_desc_write(bench.cycle + 1, table, valid, rng.randrange(1 << 16))
+        bench.route_commit(bench.cycle + 2, table, 0)
+        await bench.ticks(4)
+    bench.fail_write(bench.cycle + 1, rng.getrandbits(ACTION_DATA_W))
+    bench.fail_hop_write(bench.cycle + 2, rng.getrandbits(16))
+    await bench.ticks(4)
+
+    # directed keys: a rule hit on the failing action word beside a route walk that
+    # hits, and a last-pipeline hit that would win the rule merge. Rule trees keep
+    # their descriptors from here on, so the stub's address offset is known.
+    def directed(profile, ipv4=0):
+        controls = [0, 0, 0, 0]
+        controls[trees - 1] = tree_control(1, 0, rng.randrange(8), rng.randrange(rows * 4))
+        if trees > 1:
+            offset = bench.model.root.visible(profile, 0)[1]
+            controls[0] = tree_control(1, 5, 1, (5 * ACTION_WORDS + 1) ^ offset)
+        return make_key(rng, profile, controls, ipv4=ipv4)
+
+    point_boundary = Counter()
+    epoch = 1
+    for round_index in range(16):
+        bench.keys.extend(route_key(rng, profiles, rows, trees) for _ in range(60))
+        for _ in range(4):
+            bench.keys.append(directed(rng.randrange(profiles), ipv4=rng.randrange(2)))
+        await bench.ticks(6)
+
+        # a route commit of one table or a profile commit with a new select and next
+        # hop, its commit point placed where the keys around it are all admitted
+        start_cycle = bench.cycle + 1
+        if round_index % 2 == 0:
+            table = rng.randrange(tables)
+            valid = int(rng.random() < 0.9)
+            bench.route_desc_write(start_cycle, table, valid, rng.randrange(1 << 16))
+        else:
+            profile = rng.randrange(profiles)
+            bench.route_select_write(start_cycle, profile, random_select(rng, tables))
+            bench.next_hop_write(start_cycle + 1, profile, rng.getrandbits(16))
+        point = start_cycle + 4
+        while any(
+            (c - bench.slot_base) % ADMIT_SLOTS == IDLE_SLOT for c in range(point - 2, point + 2)
+        ):
+            point += 1
+        if round_index % 2 == 0:
+            bench.route_commit(point, table, epoch)
+        else:
+            bench.commit(point, profile, 0, epoch)
+        epoch += 1
+
+        # fail next hop written in consecutive cycles under traffic
+        if round_index % 4 == 1:
+            bench.fail_hop_write(point + 5, rng.getrandbits(16))
+            bench.fail_hop_write(point + 6, rng.getrandbits(16))
+
+        # the result port stalls now and then, so the queue fills with routed results
+        if round_index % 3 == 2:
+            bench.ready_pattern = lambda cycle: 0
+            await bench.ticks(point + 45 - bench.cycle)
+            bench.ready_pattern = lambda cycle: int(rng.random() < 0.7)
+        else:
+            await bench.ticks(point + 8 - bench.cycle)
+        for offset in (-2, -1, 0, 1):
+            if point + offset in bench.accepts_at:
+                point_boundary[offset] += 1
+        await bench.drain()
+
+    # the query sees a route table in place of the last pipeline's tree
+    for table in range(tables):
+        bench.held["i_query_route"] = 1
+        bench.held["i_query_table"] = table
+        bench.held["i_query_profile"] = rng.randrange(profiles)
+        bench.held["i_default_select"] = rng.randrange(profiles)
+        bench.route_desc_write(bench.cycle + 1, table, 1, rng.randrange(1 << 16))
+        await bench.ticks(2)
+        bench.route_commit(bench.cycle + 1, table, epoch)
+        epoch += 1
+        await bench.ticks(3)
+    bench.held["i_query_route"] = 0
+
+    for offset in (-2, -1, 0, 1):
+        bench.check(point_boundary[offset] >= 12, f"few keys at commit point {offset:+d}")
+    cases = ["route_hit", "route_miss", "route_no_table", "route_error", "route_walk_error"]
+    cases += ["route_hit_lost", "last_hit_masked", "credit_full", "exact_latency"]
+    if trees > 1:
+        cases += ["route_beside_rule_hit", "route_hit_lost_to_action"]
+    for name in cases:
+        bench.check(bench.seen[name] > 0, f"case not reached: {name}")
+    cocotb.log.info(f"route boundary keys {dict(point_boundary)}, cases {dict(bench.seen)}")
     bench.finish()
