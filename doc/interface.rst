@@ -383,13 +383,15 @@ descriptors, one per table. There are ``ROUTE_TABLES`` tables, numbered from
 and one route commit changes it for all of them at once.
 
 Each profile has a route select, which names an IPv4 table and an IPv6 table,
-each with an enable bit. The key's ``ipv4`` bit picks one of the two. A
+each with an enable bit. The two may name the same table. The key's ``ipv4``
+bit picks one of the two. A
 profile routes when its current route select has either enable bit set. For a
 key of a profile that routes, the last pipeline walks the selected table
-instead of the profile's own tree. The profile's rule-set version then has no
-tree in the last pipeline (a commit that would give it one is refused, see
-`Commits and versions`_), so a profile that routes keeps its rule trees in the
-other pipelines and the spill bank. With ``TREES = 1`` it has only the spill
+instead of the profile's own tree. For a key of a family whose table is not
+enabled, the last pipeline reads no memory. The rule-set version of a profile
+that routes has no tree in the last pipeline (a commit that would give it one
+is refused, see `Commits and versions`_), so a profile that routes keeps its
+rule trees in the other pipelines and the spill bank. With ``TREES = 1`` it has only the spill
 bank. A profile that does not route uses the last pipeline for its own tree
 as before, and its keys get no route hit.
 
@@ -399,7 +401,8 @@ destination address. Among the matching entries of the table, the one with the
 lowest ``priority`` wins, and among equal priorities the lowest ``rule_id``.
 Entries with equal priority and rule ID in one table must carry the same
 next hop. The winner's ``rule_id`` is the route ID and its 16-bit
-``action_index`` is the next hop. No action word is read for a route entry,
+``action_index`` is the next hop. Route IDs are any 15-bit values, not limited
+by ``RULES``, because they index no memory. No action word is read for a route entry,
 and a route entry never changes ``o_res_tdata``. Statistics count rule winners
 only.
 
@@ -466,7 +469,10 @@ while the old one stays ACTIVE. The table below gives, for each configuration
 that is shipped or swept, the leaf slots of the last pipeline (``2 S``) and
 the entries of one table that can be updated hitlessly when the pipeline holds
 nothing else (``S``, half the slots). A table whose layout copies an entry
-into several leaves needs one slot for each copy. The cut and split memories
+into several leaves needs one slot for each copy. Because a key searches one
+leaf of at most ``LEAF_SIZE`` slots, every address must be covered by at most
+``LEAF_SIZE`` entries of its leaf, so the host leaves out prefixes that a
+longer prefix hides completely within a leaf's address range. The cut and split memories
 limit the number of leaves and nodes as for any tree.
 
 .. list-table::
@@ -1066,13 +1072,15 @@ ARREADY is low while two are waiting for their R handshake.
      - ``FAIL_NEXT_HOP``
      - RW
      - 0
-     - [15:0] next hop used for bad keys and uncorrectable errors.
+     - [15:0] next hop used for bad keys and uncorrectable errors. Bits
+       31:16 read as zero.
    * - 0x0040
      - ``COMMIT``
      - WO
      -
      - Profile form ([31] clear): [5:0] profile, [11:8] tree mask, [16] spill
-       flag. Route form ([31] set): [27:24] table, other bits ignored. B is
+       flag. Route form ([31] set): [27:24] table, and every other bit,
+       the profile, mask and spill flag included, is ignored. B is
        OKAY for a commit that took effect and SLVERR for a refused one.
    * - 0x0044
      - ``COMMIT_STATUS``
@@ -1096,10 +1104,10 @@ ARREADY is low while two are waiting for their R handshake.
      - Profile form ([31] clear): [5:0] profile, [9:8] tree. Writes the
        staged descriptor into the shadow bank of (profile, tree) and arms the
        tree. SLVERR if ``profile >= PROFILES`` or ``tree >= TREES``. Route
-       form ([31] set): [27:24] table, other bits ignored. Writes the staged
-       descriptor into the shadow bank of the route table and arms it. SLVERR
-       if the table is not below ``ROUTE_TABLES``. A route descriptor names a
-       region of the last pipeline.
+       form ([31] set): [27:24] table, and every other bit is ignored. Writes
+       the staged descriptor into the shadow bank of the route table and arms
+       it. SLVERR if the table is not below ``ROUTE_TABLES``. A route
+       descriptor names a region of the last pipeline.
    * - 0x0060
      - ``REGION_SELECT``
      - RW
@@ -1242,13 +1250,15 @@ ARREADY is low while two are waiting for their R handshake.
        [11:8] IPv6 table, [15] IPv6 enable. Other bits read as zero. Made
        current by the next successful commit of p. SLVERR and no change for
        ``p >= PROFILES``, or for an enable bit set with its table not below
-       ``ROUTE_TABLES``.
+       ``ROUTE_TABLES``. A table field whose enable bit is clear is stored
+       and read back as written, whatever its value.
    * - 0x0600 + 4p
      - ``DEFAULT_NEXT_HOP[p]``
      - RW
      - 0
      - [15:0] staged default next hop of profile p, made current by the next
-       successful commit of p. SLVERR for ``p >= PROFILES``.
+       successful commit of p. Bits 31:16 read as zero. SLVERR for
+       ``p >= PROFILES``.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1283,7 +1293,8 @@ ARREADY is low while two are waiting for their R handshake.
    * - 11
      - Results with ``route_hit``.
    * - 12
-     - Results without ``route_hit`` and without an error flag.
+     - Results without ``route_hit`` and without an error flag, including
+       the results of keys whose profile does not route.
 
 A ``FAIL_ACTION`` or ``FAIL_NEXT_HOP`` write takes effect for every key
 accepted in or after the cycle in which its B is first offered. A

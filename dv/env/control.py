@@ -1,5 +1,6 @@
 from skmodel import regs
-from skmodel.builder import build_tree
+from skmodel.builder import build_route_table, build_tree
+from skmodel.fields import RouteSelect
 from skmodel.geometry import ALL_TARGETS, even_bounds
 
 from .axi_agents import OKAY
@@ -76,6 +77,56 @@ class Control:
                 f"commit of profile {profile} mask {mask:#x} refused with code {status & 0xF}"
             )
         return record
+
+    async def arm_route(self, table, descriptor, expect=OKAY):
+        low, high = descriptor.data_words()
+        await self.write(regs.DESC_DATA0, low)
+        await self.write(regs.DESC_DATA1, high)
+        return await self.write(regs.DESC_WRITE, regs.DESC_WRITE_ROUTE_WORD(table), expect)
+
+    async def route_commit_record(self, table):
+        """Route commit of one table: its write record and the code that
+        COMMIT_STATUS holds after it."""
+        record = await self.csr.write(regs.COMMIT, regs.COMMIT_ROUTE_WORD(table))
+        assert record is not None, "route commit was lost to a reset"
+        return record, await self.commit_status_code(record)
+
+    async def commit_route(self, table):
+        """Route commit of one table; returns its status code."""
+        _, code = await self.route_commit_record(table)
+        return code
+
+    async def commit_route_ok(self, table):
+        """Route commit that must take effect; returns its write record (commit point in b_cycle)."""
+        record, code = await self.route_commit_record(table)
+        assert code == regs.COMMIT_OK and record.resp == OKAY, (
+            f"route commit of table {table} answered {record.resp} with code {code}"
+        )
+        return record
+
+    async def commit_status_code(self, record):
+        code = await self.read(regs.COMMIT_STATUS) & 0xF
+        self.env.scoreboard.reference.commit_code(record, code)
+        return code
+
+    async def route_select(self, profile, ipv4_table=None, ipv6_table=None, expect=OKAY):
+        """Stages a route select; None leaves that family's enable clear."""
+        word = RouteSelect.tables(ipv4_table, ipv6_table).to_int()
+        return await self.write(regs.ROUTE_SELECT(profile), word, expect)
+
+    async def default_next_hop(self, profile, hop, expect=OKAY):
+        return await self.write(regs.DEFAULT_NEXT_HOP(profile), hop, expect)
+
+    async def fail_next_hop(self, hop):
+        return await self.write(regs.FAIL_NEXT_HOP, hop)
+
+    async def load_route_table(self, entries, region, bounds):
+        """Builds a route table in the last pipeline, writes its image and
+        returns the TreeImage, whose descriptor is the table's."""
+        geometry = self.env.scoreboard.reference.geometry
+        image = build_route_table(entries, geometry, bounds, region)
+        await self.write_image(image)
+        return image
 
     async def default_action(self, profile, action):
         await self.write(regs.DEFAULT_ACTION(profile), action.to_int())

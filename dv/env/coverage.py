@@ -1,6 +1,7 @@
 import os
 
 from cocotb_coverage.coverage import CoverPoint, coverage_db
+from skmodel import regs
 
 
 @CoverPoint("sk.key.window", xf=lambda count: count, bins=list(range(8)))
@@ -94,6 +95,44 @@ PIPELINES = 4
 )
 def sample_tree_depth(pipeline, level):
     pass
+
+
+ROUTE_RESULTS = ["route_hit_ipv4", "route_hit_ipv6", "route_miss_ipv4", "route_miss_ipv6"]
+
+
+@CoverPoint("sk.route.result", xf=lambda kind: kind, bins=ROUTE_RESULTS)
+def sample_route_result(kind):
+    pass
+
+
+@CoverPoint("sk.route.walk", xf=lambda kind: kind, bins=["cuts_only", "splits"])
+def sample_route_walk(kind):
+    pass
+
+
+ROUTE_COMMITS = ["okay", "bad_table", "not_armed", "region_busy", "rows_pending"]
+
+
+@CoverPoint("sk.route.commit", xf=lambda outcome: outcome, bins=ROUTE_COMMITS)
+def sample_route_commit(outcome):
+    pass
+
+
+@CoverPoint("sk.commit.route_conflict", xf=lambda outcome: outcome, bins=["refused"])
+def sample_route_conflict(outcome):
+    pass
+
+
+def route_commit_bin(code):
+    """Bin of sk.route.commit for a route commit's status code."""
+    names = {
+        regs.COMMIT_OK: "okay",
+        regs.COMMIT_BAD_TABLE: "bad_table",
+        regs.COMMIT_NOT_ARMED: "not_armed",
+        regs.COMMIT_REGION_BUSY: "region_busy",
+        regs.COMMIT_ROWS_PENDING: "rows_pending",
+    }
+    return names[code]
 
 
 def hits(name):

@@ -3,6 +3,9 @@ from dataclasses import dataclass, field
 from skmodel import regs
 from skmodel.fields import (
     LEVEL_CUT0,
+    LEVEL_CUT1,
+    LEVEL_LEAF,
+    NEXT_HOP_MAX,
     SPILL_STAGE_WORDS,
     TARGET_ACTION,
     TARGET_BEATS,
@@ -11,8 +14,10 @@ from skmodel.fields import (
     Descriptor,
     Key,
     Result,
+    RouteSelect,
     Rule,
     SpillEntry,
+    sideband_reserved,
     spill_from_stage_words,
 )
 from skmodel.refmodel import LATENCY, ModelError, RefModel
@@ -30,15 +35,21 @@ AWBURST_INCR = 1
 FULL_STROBE = 0xFFFF
 IMAGE_TARGETS = 10
 BEAT_BYTES = 16
+ROUTE_FORM = 1 << 31
+PROFILE_SLOTS = 64
 
 
 @dataclass
 class CommitCheck:
+    """One commit seen on the control port. ``table`` is set for the route form."""
+
     record: object
     profile: int
     mask: int
     spill: bool
     allowed: set = field(default_factory=set)
+    table: int | None = None
+    sampled: bool = False
 
 
 class Reference:
@@ -54,6 +65,8 @@ class Reference:
         self.profiles = parameters["PROFILES"]
         self.trees = parameters["TREES"]
         self.regions = parameters["REGIONS"]
+        self.route_tables = parameters["ROUTE_TABLES"]
+        self.last = self.trees - 1
         self.model = RefModel(
             profiles=self.profiles,
             trees=self.trees,
@@ -61,6 +74,7 @@ class Reference:
             rules=parameters["RULES"],
             spill=parameters["SPILL"],
             regions=self.regions,
+            route_tables=self.route_tables,
         )
         self.geometry = self.model.geometry
         self.errors = []
@@ -73,6 +87,8 @@ class Reference:
         self.desc_data = [0, 0]
         self.armed = {}
         self.current = {}
+        self.route_armed = {}
+        self.route_current = {}
         self.active = {}
         self.spill_stage = [0] * SPILL_STAGE_WORDS
         self.select = (0, 0, 0)
@@ -90,8 +106,11 @@ class Reference:
     def decode_key(self, tdata):
         return Key.from_int(tdata)
 
-    def decode_result(self, tdata):
-        return Result.from_int(tdata).to_dict()
+    def decode_result(self, tdata, tuser):
+        """The fields of a result beat, TUSER's reserved bits included."""
+        values = Result.from_int(tdata, tuser).to_dict()
+        values["sideband_reserved"] = sideband_reserved(tuser)
+        return values
 
     def expected(self, accept):
         key = accept.key
@@ -99,6 +118,7 @@ class Reference:
         self.model.statistics.count(result, key.frame_length)
         self.sample_corners(key, result)
         self.sample_depth(key, accept.cycle)
+        self.sample_route(key, accept.cycle, result)
         if result.err_bad_key:
             coverage.sample_result_kind("err_bad_key")
         elif result.err_uncorrectable:
@@ -107,7 +127,27 @@ class Reference:
             coverage.sample_result_kind("spill_hit")
         else:
             coverage.sample_result_kind("hit" if result.hit else "miss")
-        return result.to_dict()
+        values = result.to_dict()
+        values["sideband_reserved"] = 0
+        return values
+
+    def sample_route(self, key, cycle, result):
+        if result.err_bad_key or result.err_uncorrectable:
+            return
+        if self.model.route_table(key, cycle) is None:
+            return
+        family = "ipv4" if key.ipv4 else "ipv6"
+        coverage.sample_route_result(("route_hit_" if result.route_hit else "route_miss_") + family)
+        if not result.route_hit:
+            return
+        walked = self.model.route_walk(key, cycle)
+        if walked is None:
+            return
+        nodes = [level for level in walked.levels if level != LEVEL_LEAF]
+        if any(level > LEVEL_CUT1 for level in nodes):
+            coverage.sample_route_walk("splits")
+        elif nodes:
+            coverage.sample_route_walk("cuts_only")
 
     def sample_corners(self, key, result):
         coverage.sample_key_family(key.ipv4)
@@ -155,11 +195,18 @@ class Reference:
                 interval[1] = cycle
 
     def _owner_count(self, pipeline, region):
-        return sum(
+        count = sum(
             1
             for (profile, tree), descriptor in self.current.items()
             if tree == pipeline and descriptor.valid and descriptor.region == region
         )
+        if pipeline == self.last:
+            count += sum(
+                1
+                for descriptor in self.route_current.values()
+                if descriptor.valid and descriptor.region == region
+            )
+        return count
 
     def _maybe_pending(self, pipeline, region, first, last):
         """True if an accepted image burst to the region may have rows unwritten in [first, last]."""
@@ -189,7 +236,12 @@ class Reference:
                 )
             return
         if address == regs.COMMIT:
-            self._commit(record)
+            if data & ROUTE_FORM:
+                self._route_commit(record)
+            else:
+                self._commit(record)
+            return
+        if self._route_register(record):
             return
         if address == regs.REGION_BOUNDS and not okay:
             self._bounds(record)
@@ -209,6 +261,10 @@ class Reference:
             self.desc_data[0] = data
         elif address == regs.DESC_DATA1:
             self.desc_data[1] = data & 0x3FFFFF
+        elif address == regs.DESC_WRITE and data & ROUTE_FORM:
+            self.route_armed[data >> 24 & 0xF] = Descriptor.from_int(
+                self.desc_data[0] | self.desc_data[1] << 32
+            )
         elif address == regs.DESC_WRITE:
             profile, tree = data & 0x3F, data >> 8 & 0x3
             if profile >= self.profiles or tree >= self.trees:
@@ -234,6 +290,47 @@ class Reference:
                 self.model.stage_default_action(profile, Action.from_int(data & 0x1FFFFFFF))
         elif address == regs.FAIL_ACTION:
             self.model.set_fail_action(Action.from_int(data & 0x1FFFFFFF), record.b_cycle)
+
+    def _route_register(self, record):
+        """Route writes: the select and next hops, and the route form of
+        DESC_WRITE, with every refusal checked both ways. False for any other
+        address."""
+        address, data = record.address, record.data
+        okay = record.resp == OKAY
+        if regs.ROUTE_SELECT(0) <= address <= regs.ROUTE_SELECT(PROFILE_SLOTS - 1):
+            profile = (address - regs.ROUTE_SELECT(0)) // 4
+            select = RouteSelect.from_int(data)
+            tables = [select.table(True), select.table(False)]
+            refused = profile >= self.profiles or any(
+                table is not None and table >= self.route_tables for table in tables
+            )
+            self._expect_refusal(record, "ROUTE_SELECT", refused)
+            if okay and not refused:
+                self.model.stage_route_select(profile, select=select)
+            return True
+        if regs.DEFAULT_NEXT_HOP(0) <= address <= regs.DEFAULT_NEXT_HOP(PROFILE_SLOTS - 1):
+            profile = (address - regs.DEFAULT_NEXT_HOP(0)) // 4
+            self._expect_refusal(record, "DEFAULT_NEXT_HOP", profile >= self.profiles)
+            if okay and profile < self.profiles:
+                self.model.stage_default_next_hop(profile, data & NEXT_HOP_MAX)
+            return True
+        if address == regs.FAIL_NEXT_HOP:
+            self._expect_refusal(record, "FAIL_NEXT_HOP", False)
+            if okay:
+                self.model.set_fail_next_hop(data & NEXT_HOP_MAX, record.b_cycle)
+            return True
+        if address == regs.DESC_WRITE and data & ROUTE_FORM:
+            self._expect_refusal(record, "DESC_WRITE", data >> 24 & 0xF >= self.route_tables)
+            return not okay
+        return False
+
+    def _expect_refusal(self, record, name, refused):
+        if refused and record.resp == OKAY:
+            self.error(f"cycle {record.b_cycle}: {name} {record.data:#x} answered OKAY, expected SLVERR")
+        elif not refused and record.resp != OKAY:
+            self.error(
+                f"cycle {record.b_cycle}: {name} {record.data:#x} answered {record.resp}, expected OKAY"
+            )
 
     def bounds_refusals(self, selection, first, last, record):
         """Reasons that must refuse a bounds write, and whether one may apply."""
@@ -325,28 +422,81 @@ class Reference:
                 tree, descriptor.region, record.aw_cycle, record.b_cycle
             ):
                 allowed.add(regs.COMMIT_ROWS_PENDING)
-        allowed.add(regs.COMMIT_OK)
+        if self.route_conflict(profile, mask):
+            allowed.add(regs.COMMIT_ROUTE_CONFLICT)
+        else:
+            allowed.add(regs.COMMIT_OK)
         return allowed
+
+    def route_conflict(self, profile, mask):
+        """The staged route select enables a table while the last pipeline's
+        descriptor would be valid after the commit."""
+        if not self.model.staged_route_select[profile].routes:
+            return False
+        if mask >> self.last & 1:
+            descriptor = self.armed.get((profile, self.last))
+        else:
+            descriptor = self.current.get((profile, self.last))
+        return descriptor is not None and bool(descriptor.valid)
+
+    def route_commit_codes(self, table, record):
+        """Status codes allowed for a route commit, OK included when it may pass."""
+        if table >= self.route_tables:
+            return {regs.COMMIT_BAD_TABLE}
+        if table not in self.route_armed:
+            return {regs.COMMIT_NOT_ARMED}
+        descriptor = self.route_armed[table]
+        allowed = {regs.COMMIT_OK}
+        if not descriptor.valid:
+            return allowed
+        if descriptor.region >= self.regions:
+            return {regs.COMMIT_REGION_BUSY}
+        state = self.region_state(self.last, descriptor.region, record.aw_cycle)
+        later = self.region_state(self.last, descriptor.region, record.b_cycle)
+        current = self.route_current.get(table)
+        same = current is not None and current.valid and current.region == descriptor.region
+        if state == REGION_ACTIVE and later == REGION_ACTIVE and not same:
+            return {regs.COMMIT_REGION_BUSY}
+        if state != REGION_FREE or later != REGION_FREE:
+            allowed.add(regs.COMMIT_REGION_BUSY)
+        if self._maybe_pending(self.last, descriptor.region, record.aw_cycle, record.b_cycle):
+            allowed.add(regs.COMMIT_ROWS_PENDING)
+        return allowed
+
+    def commit_code(self, record, code):
+        """Checks the COMMIT_STATUS code read right after a commit against the
+        codes the commit allowed, and samples the route cover points with it."""
+        for check in reversed(self.commits):
+            if check.record is record:
+                break
+        else:
+            raise ModelError(f"no commit recorded for the write answered in cycle {record.b_cycle}")
+        if code not in check.allowed:
+            self.error(
+                f"cycle {record.b_cycle}: COMMIT {record.data:#x} left code {code} in COMMIT_STATUS, "
+                f"expected one of {sorted(check.allowed)}"
+            )
+        elif (code == regs.COMMIT_OK) != (record.resp == OKAY):
+            self.error(
+                f"cycle {record.b_cycle}: COMMIT {record.data:#x} answered {record.resp} "
+                f"with code {code}"
+            )
+        elif not check.sampled:
+            self._sample_commit(check, code)
+
+    def _sample_commit(self, check, code):
+        check.sampled = True
+        if check.table is not None:
+            coverage.sample_route_commit(coverage.route_commit_bin(code))
+        elif code == regs.COMMIT_ROUTE_CONFLICT:
+            coverage.sample_route_conflict("refused")
 
     def _commit(self, record):
         data = record.data
         profile, mask, spill = data & 0x3F, data >> 8 & 0xF, bool(data >> 16 & 1)
         check = CommitCheck(record, profile, mask, spill)
         check.allowed = self.commit_codes(profile, mask, spill, record)
-        self.commits.append(check)
-        okay = record.resp == OKAY
-        coverage.sample_commit_outcome("okay" if okay else "refused")
-        if okay and regs.COMMIT_OK not in check.allowed:
-            self.error(
-                f"cycle {record.b_cycle}: COMMIT {data:#x} answered OKAY, expected one of "
-                f"codes {sorted(check.allowed)}"
-            )
-            return
-        if not okay:
-            if check.allowed == {regs.COMMIT_OK}:
-                self.error(f"cycle {record.b_cycle}: COMMIT {data:#x} refused, expected to pass")
-            elif record.resp != SLVERR:
-                self.error(f"cycle {record.b_cycle}: COMMIT {data:#x} answered {record.resp}")
+        if not self._commit_response(check):
             return
         trees = {}
         for tree in range(self.trees):
@@ -379,6 +529,63 @@ class Reference:
             for item in version.search
             if item[2] == Rule(priority=item[2].priority, rule_id=item[2].rule_id)
         }
+
+    def _commit_response(self, check):
+        """Checks the B of a commit of either form against its allowed codes;
+        True when the commit took effect."""
+        record = check.record
+        self.commits.append(check)
+        okay = record.resp == OKAY
+        coverage.sample_commit_outcome("okay" if okay else "refused")
+        if okay and regs.COMMIT_OK not in check.allowed:
+            self.error(
+                f"cycle {record.b_cycle}: COMMIT {record.data:#x} answered OKAY, expected one of "
+                f"codes {sorted(check.allowed)}"
+            )
+            return False
+        if okay:
+            self._sample_commit(check, regs.COMMIT_OK)
+            return True
+        if check.allowed == {regs.COMMIT_OK}:
+            self.error(f"cycle {record.b_cycle}: COMMIT {record.data:#x} refused, expected to pass")
+        elif record.resp != SLVERR:
+            self.error(f"cycle {record.b_cycle}: COMMIT {record.data:#x} answered {record.resp}")
+        else:
+            refusals = check.allowed - {regs.COMMIT_OK}
+            if len(refusals) == 1:
+                self._sample_commit(check, refusals.pop())
+        return False
+
+    def _route_commit(self, record):
+        table = record.data >> 24 & 0xF
+        check = CommitCheck(record, None, 0, False, table=table)
+        check.allowed = self.route_commit_codes(table, record)
+        if not self._commit_response(check):
+            return
+        descriptor = self.route_armed.pop(table)
+        previous = self.route_current.get(table)
+        self.route_current[table] = descriptor
+        kept = (
+            previous is not None
+            and previous.valid
+            and descriptor.valid
+            and previous.region == descriptor.region
+        )
+        if previous is not None and previous.valid and not kept:
+            if self._owner_count(self.last, previous.region) == 0:
+                self._retire(self.last, previous.region, record.b_cycle)
+        if not descriptor.valid:
+            self.model.route_commit(table, record.b_cycle, [])
+            return
+        if not kept:
+            self._activate(self.last, descriptor.region, record.b_cycle)
+        image = self.images.get((self.last, descriptor.region))
+        if image is None or image.descriptor != descriptor or not image.routes:
+            raise ModelError(
+                f"route commit of table {table} names region {descriptor.region} of pipeline "
+                f"{self.last}, which holds no route table with that descriptor"
+            )
+        self.model.route_commit(table, record.b_cycle, image)
 
     # image port
 

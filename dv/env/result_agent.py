@@ -14,6 +14,7 @@ from .clocking import cycle_now
 class ResultBeat:
     cycle: int
     tdata: int
+    tuser: int
 
 
 class ReadyDriver(uvm_component):
@@ -74,20 +75,20 @@ class ResultMonitor(uvm_monitor):
                 self.in_reset = True
                 continue
             self.in_reset = False
-            if held is not None and (not valid or int(dut.res_tdata.value) != held):
+            beat = (int(dut.res_tdata.value), int(dut.res_tuser.value)) if valid else None
+            if held is not None and beat != held:
                 self.errors.append(
                     f"cycle {cycle}: result withdrawn or changed before its handshake"
                 )
             if not valid:
                 held = None
                 continue
-            tdata = int(dut.res_tdata.value)
             if not ready:
-                held = tdata
+                held = beat
                 continue
             held = None
             self.received += 1
-            self.ap.write(ResultBeat(cycle, tdata))
+            self.ap.write(ResultBeat(cycle, *beat))
 
     def stalled(self, first, last):
         """True if the result port was not ready in some cycle of [first, last]."""

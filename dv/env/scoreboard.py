@@ -6,7 +6,8 @@ from . import coverage
 
 
 class Scoreboard(uvm_component):
-    """Pairs results with accepted keys in order and checks each against the reference.
+    """Pairs results with accepted keys in order and checks the TDATA and TUSER of
+    each against the reference.
 
     The reference is asked for a key's expected result only when its result arrives,
     so a commit whose point falls in the key's acceptance cycle is already known.
@@ -35,7 +36,10 @@ class Scoreboard(uvm_component):
 
     def write_result(self, beat):
         if not self.pending:
-            self.error(f"cycle {beat.cycle}: result {beat.tdata:#018x} with no key in flight")
+            self.error(
+                f"cycle {beat.cycle}: result {beat.tdata:#018x} (sideband {beat.tuser:#018x}) "
+                "with no key in flight"
+            )
             return
         accept = self.pending.popleft()
         latency = beat.cycle - accept.cycle
@@ -55,7 +59,7 @@ class Scoreboard(uvm_component):
                     f"key accepted in cycle {accept.cycle}: result after only {latency} cycles"
                 )
         expected = self.reference.expected(accept)
-        actual = self.reference.decode_result(beat.tdata)
+        actual = self.reference.decode_result(beat.tdata, beat.tuser)
         if expected != actual:
             diff = ", ".join(
                 f"{name} {actual.get(name)!r} expected {value!r}"
@@ -74,11 +78,13 @@ class Scoreboard(uvm_component):
             self.kinds["bad_key"] += 1
         elif expected["err_uncorrectable"]:
             self.kinds["uncorrectable"] += 1
-        elif expected["hit"]:
-            self.kinds["hit"] += 1
-            self.kinds["spill_hit"] += expected["spill_hit"]
         else:
-            self.kinds["miss"] += 1
+            if expected["hit"]:
+                self.kinds["hit"] += 1
+                self.kinds["spill_hit"] += expected["spill_hit"]
+            else:
+                self.kinds["miss"] += 1
+            self.kinds["route_hit" if expected["route_hit"] else "route_miss"] += 1
 
     def error(self, text):
         self.errors.append(text)

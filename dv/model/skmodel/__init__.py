@@ -2,13 +2,15 @@
 
 Put dv/model on the Python path and import the submodules: ``fields``
 (formats), ``geometry`` (parameters and depths), ``refmodel`` (RefModel),
-``builder`` (build_tree, partition), ``walker`` (walk), ``rulegen``
-(rule-set and key generators), ``regs`` (register header) and ``ecc``.
+``builder`` (build_tree, build_route_table, partition), ``walker`` (walk),
+``rulegen`` (rule-set, route-set and key generators), ``lpm`` (a
+longest-prefix search kept apart from the rest), ``regs`` (register header)
+and ``ecc``.
 """
 
-from . import builder, ecc, fields, geometry, refmodel, rulegen, walker
-from .builder import BuildError, TreeImage, build_profile, build_tree, partition
-from .fields import Action, Descriptor, Key, Result, Rule
+from . import builder, ecc, fields, geometry, lpm, refmodel, rulegen, walker
+from .builder import BuildError, TreeImage, build_profile, build_route_table, build_tree, partition
+from .fields import Action, Descriptor, Key, Result, RouteSelect, Rule
 from .geometry import Bounds, Geometry, even_bounds
 from .refmodel import ModelError, RefModel
 from .walker import walk
@@ -23,15 +25,18 @@ __all__ = [
     "ModelError",
     "RefModel",
     "Result",
+    "RouteSelect",
     "Rule",
     "TreeImage",
     "build_profile",
+    "build_route_table",
     "build_tree",
     "builder",
     "ecc",
     "even_bounds",
     "fields",
     "geometry",
+    "lpm",
     "partition",
     "refmodel",
     "rulegen",

@@ -16,6 +16,7 @@ from .fields import (
     LEVEL_CUT0,
     LEVEL_CUT1,
     LEVEL_LEAF,
+    NEXT_HOP_MAX,
     NO_POINTER,
     SPLIT_FIELDS,
     SPLIT_LEVELS,
@@ -83,6 +84,19 @@ def normalize_rules(rules, actions=None):
             if not isinstance(rule, Rule) or not isinstance(action, Action):
                 raise TypeError(f"not a (Rule, Action) pair: {item!r}")
             pairs.append((rule, action))
+    return pairs
+
+
+def normalize_routes(entries):
+    """Checks (Rule, next hop) pairs and returns them as a list."""
+    pairs = []
+    for item in entries:
+        rule, hop = item
+        if not isinstance(rule, Rule) or isinstance(hop, bool) or not isinstance(hop, int):
+            raise TypeError(f"not a (Rule, next hop) pair: {item!r}")
+        if not 0 <= hop <= NEXT_HOP_MAX:
+            raise ValueError(f"next hop {hop:#x} of route {rule.rule_id} does not fit 16 bits")
+        pairs.append((rule, hop))
     return pairs
 
 
@@ -154,7 +168,9 @@ class TreeImage:
 
     ``memory`` maps (target, row) to row data, leaf rows keyed by slot number
     and action rows by action row. ``rules`` holds the (Rule, Action) pairs
-    that the tree matches, ``unplaced`` those left for the spill bank.
+    that the tree matches, ``unplaced`` those left for the spill bank. A
+    route table (``routes`` set) holds (Rule, next hop) pairs instead and no
+    action rows.
     """
 
     geometry: Geometry
@@ -168,6 +184,7 @@ class TreeImage:
     unplaced: list = field(default_factory=list)
     thresholds: list = field(default_factory=list)
     stats: dict = field(default_factory=dict)
+    routes: bool = False
 
     @property
     def descriptor_word(self):
@@ -245,9 +262,12 @@ class _Allocator:
 
 
 class _Builder:
-    def __init__(self, pairs, geometry, bounds, region, pipeline, share_actions, deep=False):
+    def __init__(
+        self, pairs, geometry, bounds, region, pipeline, share_actions, deep=False, routes=False
+    ):
         self.pairs = pairs
         self.deep = deep
+        self.routes = routes
         self.geometry = geometry
         self.bounds = bounds
         self.region = region
@@ -634,7 +654,7 @@ class _Builder:
             key=lambda index: self.rank[index],
         )
 
-        # action words
+        # action words, or the next hops of a route table
         actions = {}
         action_of = {}
         action_rows = _Allocator(self.bounds, TARGET_ACTION)
@@ -642,6 +662,9 @@ class _Builder:
         shared = {}
         for index in placed:
             action = self.pairs[index][1]
+            if self.routes:
+                action_of[index] = action
+                continue
             if self.share_actions and action in shared:
                 action_of[index] = shared[action]
                 continue
@@ -715,6 +738,7 @@ class _Builder:
             ],
             unplaced=[self.pairs[index] for index in sorted(dropped, key=lambda index: self.rank[index])],
             thresholds=sorted(set(self.thresholds)),
+            routes=self.routes,
         )
         image.stats = self.stats(placed_leaves)
         return image
@@ -767,6 +791,37 @@ def build_tree(
     builder = _Builder(pairs, depths, bounds, region, pipeline, share_actions, deep)
     builder.build()
     return builder.layout()
+
+
+def build_route_table(entries, geometry, bounds, region, deep=False, allow_unplaced=False):
+    """Lays out one route table in the last tree pipeline (TREES - 1).
+
+    ``entries`` holds (Rule, next hop) pairs. Each slot carries its entry's
+    next hop as its action index and no action word is written, so the
+    action range of ``bounds`` is not used. The tree cuts and splits on
+    whatever fields part the entries, which is the destination address for
+    the entries of ``rulegen.route_set``. An entry that fits no leaf raises
+    BuildError, because the spill bank holds no route, unless
+    ``allow_unplaced`` is set; it is then left out of ``rules`` and listed in
+    ``unplaced``. The descriptor is the route descriptor of the table.
+    """
+    if not isinstance(geometry, Geometry):
+        raise TypeError("geometry must be the block's Geometry")
+    for target, (first, last) in bounds.ranges.items():
+        if first <= last and last >= geometry.depth(target):
+            raise BuildError(f"bounds of target {target} pass its depth {geometry.depth(target)}")
+    pairs = normalize_routes(entries)
+    builder = _Builder(
+        pairs, geometry, bounds, region, geometry.trees - 1, False, deep=deep, routes=True
+    )
+    builder.build()
+    image = builder.layout()
+    if image.unplaced and not allow_unplaced:
+        raise BuildError(
+            f"{len(image.unplaced)} of {len(pairs)} routes fit no leaf, first route "
+            f"{image.unplaced[0][0].rule_id}"
+        )
+    return image
 
 
 def build_profile(

@@ -17,6 +17,8 @@ IPV4_MAPPED_LEN = 96
 
 KEY_BITS = 384
 RESULT_BITS = 64
+SIDEBAND_BITS = 64
+NEXT_HOP_MAX = 0xFFFF
 ACTION_BITS = 29
 POINTER_BITS = 24
 CUT_PARAMS_BITS = 22
@@ -107,6 +109,20 @@ RESULT_LAYOUT = (
     ("err_uncorrectable", 33, 1),
     ("err_bad_key", 34, 1),
     ("action", 35, 29),
+)
+
+SIDEBAND_LAYOUT = (
+    ("next_hop", 0, 16),
+    ("route_id", 16, 15),
+    ("route_hit", 31, 1),
+    ("reserved", 32, 32),
+)
+
+ROUTE_SELECT_LAYOUT = (
+    ("ipv4_table", 0, 4),
+    ("ipv4_enable", 7, 1),
+    ("ipv6_table", 8, 4),
+    ("ipv6_enable", 15, 1),
 )
 
 ACTION_LAYOUT = (
@@ -429,7 +445,7 @@ def unpack_rule(word):
 
 @dataclass(frozen=True)
 class Result(_Packed):
-    """One 64-bit result beat."""
+    """One result beat: the 64-bit TDATA and the route fields of its TUSER."""
 
     LAYOUT = RESULT_LAYOUT
 
@@ -440,27 +456,46 @@ class Result(_Packed):
     err_uncorrectable: int = 0
     err_bad_key: int = 0
     action: Action = field(default_factory=Action)
+    next_hop: int = 0
+    route_id: int = 0
+    route_hit: int = 0
 
     def to_int(self):
         values = {name: getattr(self, name) for name, _, _ in RESULT_LAYOUT}
         values["action"] = self.action.to_int()
         return pack(RESULT_LAYOUT, values)
 
+    def tuser(self):
+        values = {name: getattr(self, name) for name, _, _ in SIDEBAND_LAYOUT if name != "reserved"}
+        values["reserved"] = 0
+        return pack(SIDEBAND_LAYOUT, values)
+
     @classmethod
-    def from_int(cls, word):
+    def from_int(cls, word, tuser=0):
         values = unpack(RESULT_LAYOUT, word)
         values["action"] = Action.from_int(values["action"])
-        return cls(**values)
+        sideband = unpack(SIDEBAND_LAYOUT, tuser)
+        del sideband["reserved"]
+        return cls(**values, **sideband)
 
     def to_dict(self):
-        """Flat dict with the action fields under their own names."""
+        """Flat dict with the action fields under their own names, then the route fields."""
         values = {name: getattr(self, name) for name, _, _ in RESULT_LAYOUT if name != "action"}
         values.update({name: getattr(self.action, name) for name, _, _ in ACTION_LAYOUT})
+        values.update({name: getattr(self, name) for name, _, _ in SIDEBAND_LAYOUT if name != "reserved"})
         return values
+
+    def replace(self, **changes):
+        return replace(self, **changes)
 
 
 def pack_result(result):
     return result.to_int()
+
+
+def sideband_reserved(tuser):
+    """Bits 63:32 of a TUSER word, which must read as zero."""
+    return unpack(SIDEBAND_LAYOUT, tuser)["reserved"]
 
 
 def unpack_result(word):
@@ -614,6 +649,41 @@ class Descriptor:
         """(DESC_DATA0, DESC_DATA1) register values."""
         word = self.to_int()
         return word & 0xFFFFFFFF, word >> 32
+
+
+@dataclass(frozen=True)
+class RouteSelect(_Packed):
+    """A profile's route select: one table per family, each with an enable bit."""
+
+    LAYOUT = ROUTE_SELECT_LAYOUT
+
+    ipv4_table: int = 0
+    ipv4_enable: int = 0
+    ipv6_table: int = 0
+    ipv6_enable: int = 0
+
+    @classmethod
+    def tables(cls, ipv4_table=None, ipv6_table=None):
+        """Select from table numbers, None leaving that family's enable clear."""
+        return cls(
+            ipv4_table=ipv4_table or 0,
+            ipv4_enable=int(ipv4_table is not None),
+            ipv6_table=ipv6_table or 0,
+            ipv6_enable=int(ipv6_table is not None),
+        )
+
+    @property
+    def routes(self):
+        return bool(self.ipv4_enable or self.ipv6_enable)
+
+    def table(self, ipv4):
+        """Table that a key of this family walks, or None."""
+        if ipv4:
+            return self.ipv4_table if self.ipv4_enable else None
+        return self.ipv6_table if self.ipv6_enable else None
+
+
+NO_ROUTES = RouteSelect()
 
 
 def pack_action_row(words):

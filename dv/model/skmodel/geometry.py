@@ -31,6 +31,7 @@ class Geometry:
     rules: int = 32768
     spill: int = 64
     regions: int | None = None
+    route_tables: int = 4
 
     def __post_init__(self):
         if not 1 <= self.profiles <= 64:
@@ -47,6 +48,13 @@ class Geometry:
             object.__setattr__(self, "regions", 2 * self.profiles)
         if not 2 <= self.regions <= 128:
             raise ValueError(f"REGIONS {self.regions}")
+        if not 1 <= self.route_tables <= 16:
+            raise ValueError(f"ROUTE_TABLES {self.route_tables}")
+
+    @property
+    def last_pipeline(self):
+        """The tree pipeline that walks route tables."""
+        return self.trees - 1
 
     @property
     def trees_pow2(self):
@@ -109,7 +117,7 @@ class Geometry:
 
     def config1(self):
         """Expected CONFIG1 register value."""
-        return self.rules | self.regions << 17
+        return self.rules | self.regions << 17 | self.route_tables << 25
 
 
 TREE_TARGETS = (TARGET_CUT0, TARGET_CUT1) + tuple(

@@ -1,10 +1,13 @@
 """Transaction-level reference model of the classifier.
 
 Results come from a plain linear search over the rule-set version of the
-key's profile that is current in the key's acceptance cycle. Cycles are the
-testbench's clock count: a commit is registered at its commit point (the
-cycle in which its B is first offered) and a FAIL_ACTION write at the cycle
-its B is first offered. Both act on keys accepted in that cycle or later.
+key's profile that is current in the key's acceptance cycle, and route
+results from a linear search over the route table that the profile selects
+for the key's family in that cycle. Cycles are the testbench's clock count:
+a commit of either form is registered at its commit point (the cycle in
+which its B is first offered) and a FAIL_ACTION or FAIL_NEXT_HOP write at the
+cycle its B is first offered. All of them act on keys accepted in that cycle
+or later.
 """
 
 from __future__ import annotations
@@ -12,8 +15,8 @@ from __future__ import annotations
 import bisect
 from dataclasses import dataclass, field
 
-from .builder import TreeImage, normalize_rules
-from .fields import RESET_ACTION, Action, Result, Rule, prefix_mask
+from .builder import TreeImage, normalize_routes, normalize_rules
+from .fields import NEXT_HOP_MAX, NO_ROUTES, RESET_ACTION, Action, Result, RouteSelect, Rule, prefix_mask
 from .geometry import MEMORY_ID_ACTION, Geometry
 from .walker import walk
 
@@ -30,10 +33,12 @@ class ModelError(Exception):
 
 @dataclass(frozen=True)
 class TreeVersion:
-    """The rules of one committed tree; ``image`` is kept for error paths."""
+    """The rules of one committed tree; ``image`` is kept for error paths.
+    ``valid`` is the valid bit of the tree's descriptor."""
 
     entries: tuple = ()
     image: TreeImage | None = None
+    valid: bool = False
 
 
 EMPTY_TREE = TreeVersion()
@@ -45,6 +50,19 @@ class Version:
     trees: tuple
     spill: tuple
     default_action: Action
+    search: tuple = field(repr=False, default=())
+    route_select: RouteSelect = NO_ROUTES
+    default_next_hop: int = 0
+
+
+@dataclass(frozen=True)
+class RouteVersion:
+    """One committed version of a route table: (Rule, next hop) entries."""
+
+    cycle: int
+    entries: tuple = ()
+    image: TreeImage | None = None
+    valid: bool = False
     search: tuple = field(repr=False, default=())
 
 
@@ -73,6 +91,55 @@ def _compile(rule):
         rule.ingress_mask,
         rule.ingress_value & rule.ingress_mask,
     )
+
+
+def _matches(compiled, key, src, dst):
+    (
+        src_mask, src_value, dst_mask, dst_value,
+        src_port_lo, src_port_hi, dst_port_lo, dst_port_hi, length_lo, length_hi,
+        proto_mask, proto_value, vlan_mask, vlan_value, dscp_mask, dscp_value,
+        flags_mask, flags_value, ingress_mask, ingress_value,
+    ) = compiled
+    return (
+        src & src_mask == src_value
+        and dst & dst_mask == dst_value
+        and src_port_lo <= key.src_port <= src_port_hi
+        and dst_port_lo <= key.dst_port <= dst_port_hi
+        and length_lo <= key.frame_length <= length_hi
+        and key.protocol & proto_mask == proto_value
+        and key.vlan & vlan_mask == vlan_value
+        and key.dscp & dscp_mask == dscp_value
+        and key.tcp_flags & flags_mask == flags_value
+        and key.ingress_port & ingress_mask == ingress_value
+    )
+
+
+def _first_match(items, key):
+    """First item of a winner-ordered search list whose rule matches ``key``."""
+    src = key.src_mapped
+    dst = key.dst_mapped
+    for item in items:
+        if _matches(item[1], key, src, dst):
+            return item
+    return None
+
+
+def _route_list(entries):
+    """Route entries in winner order: (priority, route ID)."""
+    items = [(rule.rank, _compile(rule), rule, hop) for rule, hop in entries]
+    items.sort(key=lambda item: item[0])
+    return tuple(items)
+
+
+def _check_route_ties(entries):
+    seen = {}
+    for rule, hop in entries:
+        other = seen.setdefault(rule.rank, hop)
+        if other != hop:
+            raise ModelError(
+                f"route entries with priority {rule.priority} and rule ID {rule.rule_id} "
+                "carry different next hops"
+            )
 
 
 def _search_list(trees, spill):
@@ -224,10 +291,14 @@ class RefModel:
     or an earlier commit of the profile.
     """
 
-    def __init__(self, profiles=16, trees=4, leaf_size=8, rules=32768, spill=64, regions=None):
-        self.geometry = Geometry(profiles, trees, leaf_size, rules, spill, regions)
+    def __init__(
+        self, profiles=16, trees=4, leaf_size=8, rules=32768, spill=64, regions=None, route_tables=4
+    ):
+        self.geometry = Geometry(profiles, trees, leaf_size, rules, spill, regions, route_tables)
         self.profiles = profiles
         self.trees = trees
+        self.route_tables = route_tables
+        self.last_pipeline = trees - 1
         self.spill_bank = SpillBank(spill)
         self.statistics = Statistics()
         self.reset(0)
@@ -241,6 +312,11 @@ class RefModel:
         self.cycles = [[cycle] for _ in range(self.profiles)]
         self.fail_actions = [(cycle, RESET_ACTION)]
         self.staged_default = [RESET_ACTION] * self.profiles
+        self.staged_route_select = [NO_ROUTES] * self.profiles
+        self.staged_next_hop = [0] * self.profiles
+        self.fail_next_hops = [(cycle, 0)]
+        self.route_versions = [[RouteVersion(cycle)] for _ in range(self.route_tables)]
+        self.route_cycles = [[cycle] for _ in range(self.route_tables)]
         self.actions = [{} for _ in range(self.profiles)]
         self.marks = {}
         self.spill_bank.reset()
@@ -255,6 +331,39 @@ class RefModel:
             raise ModelError("fail action changes must come in cycle order")
         self.fail_actions.append((cycle, action))
 
+    def stage_route_select(self, profile, ipv4_table=None, ipv6_table=None, select=None):
+        """A ROUTE_SELECT write: staged only, current at the next commit of the profile.
+
+        Give the table of each family, None leaving its enable clear, or a
+        RouteSelect as ``select``.
+        """
+        if not 0 <= profile < self.profiles:
+            raise ModelError(f"profile {profile} is not below PROFILES")
+        if select is None:
+            select = RouteSelect.tables(ipv4_table, ipv6_table)
+        self._check_select(select)
+        self.staged_route_select[profile] = select
+
+    def _check_select(self, select):
+        for table in (select.table(True), select.table(False)):
+            if table is not None and not 0 <= table < self.route_tables:
+                raise ModelError(f"route table {table} is not below ROUTE_TABLES")
+
+    def stage_default_next_hop(self, profile, hop):
+        """A DEFAULT_NEXT_HOP write: staged only, current at the next commit of the profile."""
+        if not 0 <= profile < self.profiles:
+            raise ModelError(f"profile {profile} is not below PROFILES")
+        if not 0 <= hop <= NEXT_HOP_MAX:
+            raise ModelError(f"next hop {hop:#x} does not fit 16 bits")
+        self.staged_next_hop[profile] = hop
+
+    def set_fail_next_hop(self, hop, cycle):
+        if cycle < self.fail_next_hops[-1][0]:
+            raise ModelError("fail next hop changes must come in cycle order")
+        if not 0 <= hop <= NEXT_HOP_MAX:
+            raise ModelError(f"next hop {hop:#x} does not fit 16 bits")
+        self.fail_next_hops.append((cycle, hop))
+
     def commit(
         self,
         profile,
@@ -264,6 +373,8 @@ class RefModel:
         spill=None,
         default_action=None,
         spill_flag=False,
+        route_select=None,
+        default_next_hop=None,
     ):
         """Registers a successful commit of ``profile`` at its commit point ``cycle``.
 
@@ -271,8 +382,11 @@ class RefModel:
         empty or invalid tree, or None to leave the tree unchanged. ``spill``
         is the profile's new list of active (Rule, Action) entries, or None to
         leave it unchanged. With ``spill_flag`` the active set is taken from
-        ``spill_bank`` instead. ``default_action`` replaces the staged default
-        before the commit takes it.
+        ``spill_bank`` instead. ``default_action``, ``route_select`` (a
+        RouteSelect) and ``default_next_hop`` replace the staged values before
+        the commit takes them. A version whose route select enables a table
+        and whose last-pipeline tree is valid is refused by the block
+        (ROUTE_CONFLICT), so the model refuses it too.
         """
         if not 0 <= profile < self.profiles:
             raise ModelError(f"profile {profile} is not below PROFILES")
@@ -283,6 +397,8 @@ class RefModel:
             self.actions[profile].update(actions)
         if default_action is not None:
             self.staged_default[profile] = default_action
+        select = self.staged_route_select[profile] if route_select is None else route_select
+        self._check_select(select)
 
         new_trees = list(current.trees)
         for index, tree in (trees or {}).items():
@@ -291,6 +407,12 @@ class RefModel:
             if tree is None:
                 continue
             new_trees[index] = self._tree_version(profile, tree)
+
+        if select.routes and new_trees[self.last_pipeline].valid:
+            raise ModelError(
+                f"commit of profile {profile} would leave a route select and a valid tree in "
+                f"pipeline {self.last_pipeline} current together"
+            )
 
         if spill_flag and spill is not None:
             raise ModelError("give either a spill list or the spill flag")
@@ -301,6 +423,10 @@ class RefModel:
         else:
             new_spill = current.spill
 
+        self.staged_route_select[profile] = select
+        if default_next_hop is not None:
+            self.stage_default_next_hop(profile, default_next_hop)
+
         _check_ties(new_trees, new_spill)
         version = Version(
             cycle,
@@ -308,6 +434,8 @@ class RefModel:
             new_spill,
             self.staged_default[profile],
             _search_list(new_trees, new_spill),
+            select,
+            self.staged_next_hop[profile],
         )
         self.versions[profile].append(version)
         self.cycles[profile].append(cycle)
@@ -315,10 +443,41 @@ class RefModel:
 
     def _tree_version(self, profile, tree):
         if isinstance(tree, TreeImage):
+            if tree.routes:
+                raise ModelError(f"a route table image is committed as a tree of profile {profile}")
             if not tree.descriptor.valid:
                 return EMPTY_TREE
-            return TreeVersion(tuple(tree.rules), tree)
-        return TreeVersion(tuple(normalize_rules(tree, self.actions[profile])))
+            return TreeVersion(tuple(tree.rules), tree, True)
+        pairs = tuple(normalize_rules(tree, self.actions[profile]))
+        return TreeVersion(pairs, None, bool(pairs))
+
+    def route_commit(self, table, cycle, entries=None):
+        """Registers a successful route commit of ``table`` at its commit point ``cycle``.
+
+        ``entries`` is a route TreeImage (see ``builder.build_route_table``),
+        a list of (Rule, next hop) pairs, or [] or None for an invalid
+        descriptor, which gives every key a route miss.
+        """
+        if not 0 <= table < self.route_tables:
+            raise ModelError(f"route table {table} is not below ROUTE_TABLES")
+        current = self.route_versions[table][-1]
+        if cycle < current.cycle:
+            raise ModelError(f"route commit at cycle {cycle} comes before the last one at {current.cycle}")
+        if isinstance(entries, TreeImage):
+            if not entries.routes:
+                raise ModelError(f"an image of rules is committed as route table {table}")
+            if entries.descriptor.valid:
+                pairs = tuple(entries.rules)
+                version = RouteVersion(cycle, pairs, entries, True, _route_list(pairs))
+            else:
+                version = RouteVersion(cycle)
+        else:
+            pairs = tuple(normalize_routes(entries or []))
+            version = RouteVersion(cycle, pairs, None, bool(pairs), _route_list(pairs))
+        _check_route_ties(version.entries)
+        self.route_versions[table].append(version)
+        self.route_cycles[table].append(cycle)
+        return version
 
     # uncorrectable errors
 
@@ -357,44 +516,72 @@ class RefModel:
             raise ModelError(f"cycle {cycle} is before the model's reset")
         return self.fail_actions[index][1]
 
+    def fail_next_hop(self, cycle):
+        index = bisect.bisect_right([start for start, _ in self.fail_next_hops], cycle) - 1
+        if index < 0:
+            raise ModelError(f"cycle {cycle} is before the model's reset")
+        return self.fail_next_hops[index][1]
+
+    def route_version(self, table, cycle):
+        """The version of route table ``table`` current for a key accepted in ``cycle``."""
+        index = bisect.bisect_right(self.route_cycles[table], cycle) - 1
+        if index < 0:
+            raise ModelError(f"cycle {cycle} is before the model's reset")
+        return self.route_versions[table][index]
+
+    def route_table(self, key, accept_cycle):
+        """The route table that the key's profile selects for its family, or None."""
+        if not 0 <= key.profile < self.profiles:
+            return None
+        return self.version(key.profile, accept_cycle).route_select.table(key.ipv4)
+
     def search(self, key, accept_cycle):
         """Best matching (rule, action, is_spill) by linear search, or None."""
         version = self.version(key.profile, accept_cycle)
-        src = key.src_mapped
-        dst = key.dst_mapped
-        for _, compiled, rule, action, is_spill in version.search:
-            (
-                src_mask, src_value, dst_mask, dst_value,
-                src_port_lo, src_port_hi, dst_port_lo, dst_port_hi, length_lo, length_hi,
-                proto_mask, proto_value, vlan_mask, vlan_value, dscp_mask, dscp_value,
-                flags_mask, flags_value, ingress_mask, ingress_value,
-            ) = compiled
-            if (
-                src & src_mask == src_value
-                and dst & dst_mask == dst_value
-                and src_port_lo <= key.src_port <= src_port_hi
-                and dst_port_lo <= key.dst_port <= dst_port_hi
-                and length_lo <= key.frame_length <= length_hi
-                and key.protocol & proto_mask == proto_value
-                and key.vlan & vlan_mask == vlan_value
-                and key.dscp & dscp_mask == dscp_value
-                and key.tcp_flags & flags_mask == flags_value
-                and key.ingress_port & ingress_mask == ingress_value
-            ):
-                return rule, action, is_spill
-        return None
+        found = _first_match(version.search, key)
+        if found is None:
+            return None
+        _, _, rule, action, is_spill = found
+        return rule, action, is_spill
+
+    def route_search(self, key, accept_cycle):
+        """Winning (route entry, next hop) by linear search over the key's table, or None."""
+        table = self.route_table(key, accept_cycle)
+        if table is None:
+            return None
+        found = _first_match(self.route_version(table, accept_cycle).search, key)
+        if found is None:
+            return None
+        return found[2], found[3]
+
+    def route_walk(self, key, accept_cycle):
+        """Walk of the key's route table, or None when the key walks no table
+        image in the last pipeline."""
+        table = self.route_table(key, accept_cycle)
+        if table is None:
+            return None
+        route = self.route_version(table, accept_cycle)
+        if route.image is None:
+            return None
+        return walk(route.image, key, strict=False)
 
     def walks(self, key, accept_cycle):
         """Walk of the key in every tree of its version that was committed with
-        a TreeImage, by tree pipeline."""
+        a TreeImage, and of its route table, by tree pipeline."""
         if not 0 <= key.profile < self.profiles:
             return {}
         version = self.version(key.profile, accept_cycle)
-        return {
+        walks = {
             pipeline: walk(tree.image, key, strict=False)
             for pipeline, tree in enumerate(version.trees)
             if tree.image is not None
         }
+        if version.route_select.routes:
+            walks.pop(self.last_pipeline, None)
+            route = self.route_walk(key, accept_cycle)
+            if route is not None:
+                walks[self.last_pipeline] = route
+        return walks
 
     def path(self, key, accept_cycle, pipelines=None):
         """Reads of the key's lookup: a list of (memory ID, row) over the trees,
@@ -407,6 +594,9 @@ class RefModel:
         action_reads = set()
         for pipeline, tree in enumerate(version.trees):
             if pipelines is not None and pipeline not in pipelines:
+                continue
+            if pipeline == self.last_pipeline and version.route_select.routes:
+                reads.extend(self._route_reads(key, accept_cycle))
                 continue
             if not tree.entries and tree.image is None:
                 continue
@@ -422,6 +612,17 @@ class RefModel:
                 "which one is read is not specified"
             )
         return reads, (action_reads.pop() if action_reads else None)
+
+    def _route_reads(self, key, accept_cycle):
+        table = self.route_table(key, accept_cycle)
+        if table is None:
+            return []
+        route = self.route_version(table, accept_cycle)
+        if not route.valid:
+            return []
+        if route.image is None:
+            raise ModelError(f"route table {table} was committed without an image")
+        return walk(route.image, key, strict=False).reads
 
     def reads(self, key, accept_cycle, memory_id, row, word=None):
         """True when the key's path reads (memory ID, row), or one action word of it."""
@@ -455,21 +656,42 @@ class RefModel:
         return False
 
     def classify(self, key, accept_cycle):
-        """Expected Result of ``key`` accepted in ``accept_cycle``."""
+        """Expected Result of ``key`` accepted in ``accept_cycle``, route fields included."""
         if not 0 <= key.profile < self.profiles:
-            return Result(tag=key.tag, err_bad_key=1, action=self.fail_action(accept_cycle))
+            return Result(
+                tag=key.tag,
+                err_bad_key=1,
+                action=self.fail_action(accept_cycle),
+                next_hop=self.fail_next_hop(accept_cycle),
+            )
         if self._uncorrectable(key, accept_cycle):
-            return Result(tag=key.tag, err_uncorrectable=1, action=self.fail_action(accept_cycle))
+            return Result(
+                tag=key.tag,
+                err_uncorrectable=1,
+                action=self.fail_action(accept_cycle),
+                next_hop=self.fail_next_hop(accept_cycle),
+            )
+        version = self.version(key.profile, accept_cycle)
+        route = self.route_search(key, accept_cycle)
+        if route is None:
+            routing = {"next_hop": version.default_next_hop}
+        else:
+            routing = {"next_hop": route[1], "route_id": route[0].rule_id, "route_hit": 1}
         best = self.search(key, accept_cycle)
         if best is None:
-            version = self.version(key.profile, accept_cycle)
-            return Result(tag=key.tag, action=version.default_action)
+            return Result(tag=key.tag, action=version.default_action, **routing)
         rule, action, is_spill = best
-        return Result(tag=key.tag, rule_id=rule.rule_id, hit=1, spill_hit=int(is_spill), action=action)
+        return Result(
+            tag=key.tag, rule_id=rule.rule_id, hit=1, spill_hit=int(is_spill), action=action, **routing
+        )
 
     def expected(self, key, accept_cycle):
-        """classify() as the 64-bit result word."""
+        """classify() as the 64-bit result word (TDATA)."""
         return self.classify(key, accept_cycle).to_int()
+
+    def expected_tuser(self, key, accept_cycle):
+        """classify() as the 64-bit result sideband (TUSER)."""
+        return self.classify(key, accept_cycle).tuser()
 
 
 def linear_winner(rules, key):

@@ -5,7 +5,8 @@ families are ``fw``, ``acl`` and ``ipc`` (IPv4 firewall, router ACL and
 ipchains styles), ``fw6``, ``acl6`` and ``ipc6`` (their IPv6 forms) and
 ``mix`` (both). The size is ``small`` (300 rules), ``medium`` (1,000),
 ``large`` (2,000) or a number from 300 to 2,000. The whole name seeds the
-generator, so one name always gives the same rules.
+generator, so one name always gives the same rules. Forwarding tables of one
+address family come from ``route_set`` and their keys from ``route_keys``.
 """
 
 from __future__ import annotations
@@ -20,6 +21,7 @@ from .fields import (
     FIELD_SRC_ADDR,
     FIELD_SRC_PORT,
     IPV4_MAPPED,
+    IPV4_MAPPED_LEN,
     PORT_MAX,
     VERDICT_DROP,
     VERDICT_PERMIT,
@@ -679,3 +681,256 @@ def key_mix(pairs, images, count, seed, profile=0):
     keys += random_keys(count - len(keys), f"{seed}/random", profile) if count > len(keys) else []
     rng.shuffle(keys)
     return keys[:count]
+
+
+# route sets
+
+ROUTE_FAMILIES = ("ipv4", "ipv6")
+IPV4_WIDTH = 32
+IPV6_WIDTH = 128
+IPV6_GLOBAL = 0b001 << 125
+IPV6_MAPPED = IPV4_MAPPED
+NEXT_HOP_POOL = 48
+
+
+def route_priority(mapped_length):
+    """Priority of a route of the mapped destination length: the longest prefix wins."""
+    return 128 - mapped_length
+
+
+def route_rule(family, prefix, length, rule_id):
+    """A route entry for a prefix of the family's own form: every field but the
+    destination a wildcard."""
+    if family == "ipv4":
+        value, mapped = ipv4_prefix(prefix, length)
+    else:
+        value, mapped = prefix & prefix_mask(length), length
+    return Rule(dst_value=value, dst_len=mapped, priority=route_priority(mapped), rule_id=rule_id)
+
+
+class _RouteTable:
+    """Distinct prefixes of one family, grown in the shape of a forwarding table.
+
+    ``cover`` counts, for each prefix, the prefixes that hold it, itself
+    included. A prefix is added only while no address is then covered by
+    more than ``depth`` prefixes.
+    """
+
+    def __init__(self, rng, family, depth):
+        self.rng = rng
+        self.family = family
+        self.depth = depth
+        self.width = IPV4_WIDTH if family == "ipv4" else IPV6_WIDTH
+        self.prefixes = []
+        self.cover = {}
+
+    def mask(self, length):
+        return ((1 << length) - 1) << (self.width - length)
+
+    def holders(self, value, length):
+        return [
+            (value & self.mask(outer), outer)
+            for outer in range(length)
+            if (value & self.mask(outer), outer) in self.cover
+        ]
+
+    def add(self, value, length):
+        value &= self.mask(length)
+        if (value, length) in self.cover:
+            return False
+        shift = self.width - length
+        inside = [
+            prefix for prefix in self.prefixes if prefix[1] > length and prefix[0] >> shift == value >> shift
+        ]
+        cover = len(self.holders(value, length)) + 1
+        if max([cover] + [self.cover[prefix] + 1 for prefix in inside]) > self.depth:
+            return False
+        for prefix in inside:
+            self.cover[prefix] += 1
+        self.cover[(value, length)] = cover
+        self.prefixes.append((value, length))
+        return True
+
+    def below(self, parent, extra):
+        value, length = parent
+        extra = min(extra, self.width - length)
+        return value | self.rng.getrandbits(extra) << (self.width - length - extra), length + extra
+
+    def parents(self, longest):
+        return [
+            prefix
+            for prefix in self.prefixes
+            if 0 < prefix[1] <= longest and self.cover[prefix] < self.depth
+        ]
+
+    def address(self):
+        if self.family == "ipv4":
+            return self.rng.randrange(1, 224) << 24 | self.rng.getrandbits(24)
+        return IPV6_GLOBAL | self.rng.getrandbits(125)
+
+    def aggregate(self):
+        if self.family == "ipv4":
+            return self.address(), self.rng.choice((8, 10, 12, 13, 14, 16))
+        return self.address(), self.rng.choice((16, 20, 24, 28, 32))
+
+    def specific(self):
+        if self.family == "ipv4":
+            return self.address(), self.rng.choice((19, 20, 21, 22, 22, 23, 24, 24, 24, 24, 24))
+        return self.address(), self.rng.choice((32, 36, 40, 44, 48, 48, 48, 48, 56, 64))
+
+    def nested(self):
+        if self.family == "ipv4":
+            parents = self.parents(22)
+            if not parents:
+                return self.specific()
+            parent = self.rng.choice(parents)
+            extra = self.rng.randint(1, min(12, 24 - parent[1]))
+        else:
+            parents = self.parents(60)
+            if not parents:
+                return self.specific()
+            parent = self.rng.choice(parents)
+            extra = 4 * self.rng.randint(1, min(6, (64 - parent[1]) // 4))
+        return self.below(parent, extra)
+
+    def host(self):
+        inside = self.parents(self.width - 8)
+        if inside and self.rng.random() < 0.7:
+            value, length = self.rng.choice(inside)
+            return self.below((value, length), self.width - length)
+        return self.address(), self.width
+
+
+def route_set(
+    seed,
+    family,
+    count,
+    default_route=True,
+    host_routes=True,
+    id_space=2048,
+    first_id=0,
+    mapped=True,
+    depth=6,
+):
+    """(Rule, next hop) pairs of a forwarding table of one family.
+
+    The table holds ``count`` distinct prefixes: a default route when
+    ``default_route`` is set, aggregates, more-specific prefixes nested in
+    them up to two levels deep, stand-alone prefixes and, with
+    ``host_routes``, host routes (about one in twenty), most of them inside
+    another prefix. No address is covered by more than ``depth`` prefixes,
+    the default route included, so a leaf can hold the chain of prefixes
+    over one address. An IPv6 table with ``mapped`` also holds two nested
+    prefixes inside ``::ffff:0:0/96``, which only IPv6 keys may reach. Every
+    entry follows the longest-prefix convention: priority 128 - n for a
+    mapped destination length n, and a wildcard in every other field.
+    Route IDs are ``first_id`` to ``first_id + count - 1`` in random order,
+    all below ``id_space``. Next hops come from a small pool of neighbours
+    with some unique values, 0 and 0xFFFF among them.
+    """
+    if family not in ROUTE_FAMILIES:
+        raise ValueError(f"route family {family!r}")
+    if count < 8:
+        raise ValueError(f"a route set of {count} prefixes is too small")
+    if depth < 3:
+        raise ValueError(f"a nesting depth of {depth} leaves no room for nested prefixes")
+    if not 0 <= first_id or first_id + count > id_space:
+        raise ValueError(f"route IDs {first_id} to {first_id + count - 1} pass the ID space {id_space}")
+    rng = random.Random(f"route/{family}/{seed}/{count}/{int(default_route)}{int(host_routes)}/{depth}")
+    table = _RouteTable(rng, family, depth)
+
+    if default_route:
+        table.add(0, 0)
+    if family == "ipv6" and mapped:
+        outer = (IPV6_MAPPED | rng.getrandbits(32), 104)
+        table.add(*outer)
+        table.add(*table.below((outer[0] & table.mask(104), 104), 16))
+    hosts = count // 20 if host_routes else 0
+    aggregates = len(table.prefixes) + max(2, count // 30)
+    while len(table.prefixes) < aggregates:
+        table.add(*table.aggregate())
+    while len(table.prefixes) < count - hosts:
+        table.add(*(table.nested() if rng.random() < 0.45 else table.specific()))
+    while len(table.prefixes) < count:
+        table.add(*table.host())
+
+    pool = [0, 0xFFFF] + [rng.randrange(1, 0xFFFF) for _ in range(NEXT_HOP_POOL)]
+    ids = list(range(first_id, first_id + count))
+    rng.shuffle(ids)
+    pairs = []
+    for (value, length), rule_id in zip(table.prefixes, ids):
+        hop = rng.choice(pool) if rng.random() < 0.7 else rng.randrange(0x10000)
+        pairs.append((route_rule(family, value, length, rule_id), hop))
+    rng.shuffle(pairs)
+    return pairs
+
+
+def _route_prefix(rule, family):
+    """(value, length) of a route entry in its family's own form."""
+    if family == "ipv4":
+        return rule.dst_value & 0xFFFFFFFF, rule.dst_len - IPV4_MAPPED_LEN
+    return rule.dst_value & prefix_mask(rule.dst_len), rule.dst_len
+
+
+
+def _route_key(rng, family, address, profile):
+    """A key to ``address`` with every field that a route entry ignores random."""
+    ipv4 = family == "ipv4"
+    if ipv4:
+        dst = address & 0xFFFFFFFF | rng.getrandbits(96) << 32
+        src = rng.getrandbits(128)
+    else:
+        dst = address
+        src = IPV6_BASE | rng.getrandbits(96) if rng.random() < 0.5 else rng.getrandbits(128)
+    return Key(
+        src_addr=src,
+        dst_addr=dst,
+        src_port=rng.choice((0, PORT_MAX)) if rng.random() < 0.1 else rng.getrandbits(16),
+        dst_port=rng.choice((0, PORT_MAX)) if rng.random() < 0.1 else rng.getrandbits(16),
+        protocol=rng.choice((TCP, UDP, ICMP, ICMPV6, rng.getrandbits(8))),
+        vlan=rng.getrandbits(12),
+        dscp=rng.getrandbits(6),
+        tcp_flags=rng.getrandbits(8),
+        ingress_port=rng.getrandbits(8),
+        frame_length=rng.randint(40, 1518),
+        profile=profile,
+        tag=rng.getrandbits(16),
+        ipv4=int(ipv4),
+        reserved=rng.getrandbits(15) if ipv4 else 0,
+    )
+
+
+def route_keys(entries, count, seed, profile=0, family="ipv4"):
+    """Keys of one family for a route set: inside a random prefix, on the
+    first or last address of a prefix or one outside either end, and random
+    addresses, which miss a table without a default route. IPv6 keys also
+    land inside ``::ffff:0:0/96``. IPv4 keys carry junk in address bits
+    127:32 and in the reserved bits."""
+    if family not in ROUTE_FAMILIES:
+        raise ValueError(f"route family {family!r}")
+    rng = random.Random(f"{seed}/route-keys/{family}")
+    width = IPV4_WIDTH if family == "ipv4" else IPV6_WIDTH
+    top = (1 << width) - 1
+    prefixes = [_route_prefix(rule, family) for rule, _ in entries]
+    if not prefixes:
+        raise ValueError("no route to draw keys from")
+    keys = []
+    while len(keys) < count:
+        value, length = rng.choice(prefixes)
+        low = value & (top ^ ((1 << (width - length)) - 1))
+        high = low | ((1 << (width - length)) - 1)
+        roll = rng.random()
+        if roll < 0.35:
+            address = low | rng.getrandbits(width - length) if length < width else low
+        elif roll < 0.7:
+            address = rng.choice((low, high, low - 1, high + 1))
+            if not 0 <= address <= top:
+                continue
+        elif roll < 0.9 or family == "ipv4":
+            address = rng.getrandbits(width)
+            if family == "ipv6" and rng.random() < 0.5:
+                address = IPV6_GLOBAL | rng.getrandbits(125)
+        else:
+            address = IPV6_MAPPED | rng.getrandbits(32)
+        keys.append(_route_key(rng, family, address, profile))
+    return keys

@@ -12,6 +12,7 @@ from skmodel.fields import (
     LeafSlot,
     Pointer,
     Result,
+    RouteSelect,
     Rule,
     SpillEntry,
     SplitNode,
@@ -47,6 +48,8 @@ SPEC_SPLIT = {
     "child1": (434, 411), "child2": (458, 435), "child3": (482, 459),
 }
 SPEC_DESCRIPTOR = {"valid": (0, 0), "region": (7, 1), "params": (29, 8), "pointer": (53, 30)}
+SPEC_SIDEBAND = {"next_hop": (15, 0), "route_id": (30, 16), "route_hit": (31, 31)}
+SPEC_ROUTE_SELECT = {"ipv4_table": (3, 0), "ipv4_enable": (7, 7), "ipv6_table": (11, 8), "ipv6_enable": (15, 15)}
 
 
 @pytest.mark.parametrize(
@@ -60,6 +63,8 @@ SPEC_DESCRIPTOR = {"valid": (0, 0), "region": (7, 1), "params": (29, 8), "pointe
         (fields.CUT_PARAMS_LAYOUT, SPEC_CUT_PARAMS),
         (fields.SPLIT_NODE_LAYOUT, SPEC_SPLIT),
         (fields.DESCRIPTOR_LAYOUT, SPEC_DESCRIPTOR),
+        (fields.SIDEBAND_LAYOUT, SPEC_SIDEBAND),
+        (fields.ROUTE_SELECT_LAYOUT, SPEC_ROUTE_SELECT),
     ],
 )
 def test_layout_matches_spec(layout, spec):
@@ -73,6 +78,7 @@ def test_layout_matches_spec(layout, spec):
 def test_widths():
     assert fields.layout_width(fields.KEY_LAYOUT) == 384
     assert fields.layout_width(fields.RESULT_LAYOUT) == 64
+    assert fields.layout_width(fields.SIDEBAND_LAYOUT) == 64
     assert fields.layout_width(fields.RULE_LAYOUT) == 483
     assert fields.layout_width(fields.LEAF_SLOT_LAYOUT) == 500
     assert fields.layout_width(fields.SPILL_ENTRY_LAYOUT) == 512
@@ -106,6 +112,10 @@ def test_round_trips():
         assert Rule.from_int(rule.to_int()) == rule
         result = Result(rng.getrandbits(16), rng.getrandbits(15), 1, 0, 1, 0, action)
         assert Result.from_int(result.to_int()) == result
+        routed = result.replace(next_hop=rng.getrandbits(16), route_id=rng.getrandbits(15), route_hit=1)
+        assert Result.from_int(routed.to_int(), routed.tuser()) == routed
+        assert routed.to_int() == result.to_int()
+        assert routed.tuser() >> 32 == 0
         pointer = Pointer(rng.getrandbits(4), rng.getrandbits(16), rng.getrandbits(4))
         params = CutParams(rng.getrandbits(7), rng.getrandbits(4), rng.getrandbits(7), rng.getrandbits(4))
         assert CutWord.from_int(CutWord(pointer, params).to_int()) == CutWord(pointer, params)
@@ -225,3 +235,24 @@ def test_injection_effect():
     assert ecc.injection_effect(0x40, [143, 108]) == {3: ecc.UNCORRECTABLE}
     with pytest.raises(ValueError):
         ecc.injection_effect(0x00, [53])
+
+
+def test_sideband_fields():
+    result = Result(tag=5, next_hop=0xBEEF, route_id=0x7001, route_hit=1)
+    assert result.tuser() == 0xBEEF | 0x7001 << 16 | 1 << 31
+    assert result.to_int() == 5 | 3 << 35
+    assert fields.sideband_reserved(1 << 40 | 0xFFFF) == 1 << 8
+    values = result.to_dict()
+    assert (values["next_hop"], values["route_id"], values["route_hit"]) == (0xBEEF, 0x7001, 1)
+    assert values["verdict"] == 3
+
+
+def test_route_select_word():
+    select = RouteSelect.tables(ipv4_table=2, ipv6_table=None)
+    assert select.to_int() == 2 | 1 << 7
+    assert (select.table(True), select.table(False), select.routes) == (2, None, True)
+    select = RouteSelect.from_int(0xFFFF_FFFF)
+    assert (select.table(True), select.table(False)) == (15, 15)
+    assert select.to_int() == 0x8F8F
+    assert not RouteSelect.from_int(0x7F7F).routes
+    assert RouteSelect.tables(None, 0).to_int() == 1 << 15

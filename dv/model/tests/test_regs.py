@@ -29,7 +29,7 @@ def test_header_offsets_match_spec():
         if name == "SPILL_STAGE":
             assert regs.SPILL_STAGE(0) == offset
             assert regs.SPILL_STAGE(15) == offset + 60
-        elif name in ("DEFAULT_ACTION", "COUNTER"):
+        elif name in ("DEFAULT_ACTION", "COUNTER", "ROUTE_SELECT", "DEFAULT_NEXT_HOP"):
             assert getattr(regs, name)(0) == offset
             assert getattr(regs, name)(3) == offset + 12
         else:
@@ -49,6 +49,17 @@ def test_field_macros():
     codes = [regs.COMMIT_OK, regs.COMMIT_NOT_ARMED, regs.COMMIT_REGION_BUSY, regs.COMMIT_ROWS_PENDING,
              regs.COMMIT_BAD_PROFILE, regs.COMMIT_BAD_MASK]
     assert codes == [0, 1, 2, 3, 4, 5]
+
+
+def test_route_macros():
+    assert regs.COMMIT_ROUTE_CONFLICT == 6
+    assert regs.COMMIT_BAD_TABLE == 7
+    assert regs.COMMIT_ROUTE_WORD(15) == 1 << 31 | 15 << 24
+    assert regs.DESC_WRITE_ROUTE_WORD(9) == 1 << 31 | 9 << 24
+    assert regs.ROUTE_SELECT_WORD(3, 1, 12, 1) == 3 | 1 << 7 | 12 << 8 | 1 << 15
+    assert regs.ROUTE_SELECT_WORD(3, 0, 12, 0) == 3 | 12 << 8
+    assert regs.CONFIG1_ROUTE_TABLES(16 << 25 | 2048) == 16
+    assert (regs.COUNT_ROUTE_HITS, regs.COUNT_ROUTE_MISSES) == (11, 12)
 
 
 def test_missing_name_fails_loudly():
