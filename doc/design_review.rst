@@ -231,3 +231,84 @@ network must keep them, so they are tested again on the new design.
        memory at full load, with the image rate measured), ``mnt_small`` and
        ``mnt_two`` (slot order and write-back drop), the ``network-no-turn``
        and ``network-no-drop`` model runs.
+
+Review of the route lookup
+--------------------------
+
+The route lookup was reviewed in its first form, in which each profile's
+descriptors carried a kind bit that made a tree either a rule tree or a route
+tree. The plan was rewritten after the review: route tables are shared by the
+profiles that select them, walked by the last pipeline, and chosen for each key
+by its address family.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 15
+     - A table holds ``::/0`` to next hop 7 and 10.0.0.0/8 to next hop 4,
+       with no IPv4 default. An IPv4 key to 192.0.2.1 is mapped to
+       ``::ffff:192.0.2.1``, which lies inside ``::/0``, so it takes next
+       hop 7 instead of a route miss. An IPv6 key to ``::ffff:10.1.2.3``
+       matches 10.0.0.0/8. No field of a slot can exclude a family.
+     - high
+     - Each profile selects an IPv4 table and an IPv6 table, and the key's
+       ``ipv4`` bit picks one, so the two families never share a table.
+     - ``top_route_families`` (an IPv6 table with ``::/0`` and short
+       prefixes beside an IPv4 table without a default route, every next hop
+       also checked against a longest-prefix search of the key's family).
+   * - 16
+     - The default next hop of profile 5 is A with B staged, and a commit of
+       profile 5 has its commit point in cycle 100. A key accepted in cycle
+       99 misses in the old table and, about 36 cycles later, reads B, a
+       value of a version it never saw. Two commits, or two fail next hop
+       writes, a cycle apart would need three values at once.
+     - medium
+     - The route select, the selected table's descriptor and both next hops
+       are sampled at the root stage with the rest of the key's version and
+       carried with the key. The fail next hop follows the fail action.
+     - ``top_route_next_hop_window`` (keys at T-2 to T+1 around a commit that
+       changes the default next hop, two commits of one profile as close as
+       the control port allows, ``FAIL_NEXT_HOP`` written in consecutive
+       cycles under traffic).
+   * - 17
+     - Sixteen profiles that route by one 2,000-prefix table need 32,000
+       leaf slots before replication, half of the block. At 1,024 rules and
+       four trees a pipeline has 512 slots, so a 2,000-prefix set cannot be
+       loaded, and no capacity was stated.
+     - medium
+     - Route tables are separate descriptors, shared by every profile that
+       selects them and changed for all of them by one route commit. They
+       live in the last pipeline's regions, and the specification gives the
+       route capacity of each shipped and swept configuration.
+     - ``top_route_shared`` (one table selected by several profiles, a route
+       commit under full traffic with keys of every selecting profile around
+       the commit point), ``top_route_capacity_small`` and
+       ``top_route_capacity_default`` (a table that fills the route capacity,
+       with its hitless update).
+   * - 18
+     - At ``TREES = 1`` a profile with a 1,000-rule tree has no pipeline
+       left for a route table, and a route table leaves only the spill bank
+       for its rules.
+     - medium
+     - Stated in the specification. A profile commit that would leave an
+       enabled route select and a valid last-pipeline descriptor current
+       together is refused with ROUTE_CONFLICT, so no family silently loses a
+       rule tree.
+     - ``sweep_route_t1_l8_r2k_s16_p4`` (a route-only profile, a rule-only profile and the
+       refused commit at ``TREES = 1``), ``top_route_conflict_t4`` (the same
+       refusal at ``TREES = 4``).
+   * - 19
+     - With the result port held for 30 cycles at full rate, up to 34
+       results queue in a 64-bit result queue, and their route results are
+       lost or leave with another key's TDATA.
+     - low
+     - The result queue stores 96 bits a result, the 64 result bits and the
+       32 route bits.
+     - ``top_route_backpressure`` (random and long stalls with routed keys,
+       TDATA and TUSER of every result checked in order).

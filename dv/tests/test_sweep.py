@@ -1,5 +1,6 @@
 import cocotb
 import pyuvm
+from route_helpers import load_table, packed_routes, route_region
 from skmodel import regs, rulegen
 from skmodel.builder import build_profile, partition
 from skmodel.fields import (
@@ -8,6 +9,7 @@ from skmodel.fields import (
     VERDICT_QUEUE,
     VERDICT_SOFTWARE,
     Action,
+    Descriptor,
     SpillEntry,
 )
 from skmodel.geometry import even_bounds
@@ -27,8 +29,14 @@ RULES_PER_SET = 100
 PATCHES = 3
 # the rewritten tree ranks ahead of every rule of the first version
 BASE_PRIORITY = 1000
-# regions 0 and 1 hold profile 0 and its update, the last region the second profile
-SLOTS = 3
+# regions 0 and 1 hold profile 0 and its update, the last region the second profile,
+# and region 2 of the last pipeline a route table
+SLOTS = 4
+ROUTE_REGION = 2
+ROUTE_PROFILE = 1
+ROUTES = 32
+ROUTE_KEYS = 120
+FAIL_HOP = 0xFA11
 
 BASE_KEYS = 300
 SECOND_KEYS = 200
@@ -58,8 +66,10 @@ def rule_set(name, rules, catch_all, first_priority=0):
 class SweepBase(SkBaseTest):
 
     async def load_all(self):
-        """Loads profile 0 and the last profile and returns a key pool for both."""
+        """Loads profile 0, the last profile and a route table for profile 1, and
+        returns a key pool for them."""
         self.control = Control(self.env)
+        self.routed = False
         self.check_init_time(await self.wait_init())
         await self.check_identity()
         geometry = self.reference.geometry
@@ -100,6 +110,8 @@ class SweepBase(SkBaseTest):
             await self.control.commit_ok(second, (1 << trees) - 1, spill=True)
             pool += rulegen.key_mix(pairs, image.trees, SECOND_KEYS, f"{self.seed}/second", second)
 
+        pool += await self.load_routes()
+
         # profiles without rules and profiles past the range
         for index, key in enumerate(rulegen.random_keys(IDLE_KEYS, f"{self.seed}/idle")):
             pool.append(key.replace(profile=index % profiles))
@@ -107,6 +119,33 @@ class SweepBase(SkBaseTest):
             for key in rulegen.random_keys(BAD_KEYS, f"{self.seed}/bad"):
                 pool.append(key.replace(profile=self.rng.randrange(profiles, 64)))
         return pool
+
+    async def load_routes(self):
+        """Route table ROUTE_TABLES - 1 for profile 1 where a profile and a region
+        are spare, and the route registers and commits past the last table."""
+        control = self.control
+        tables = self.parameters["ROUTE_TABLES"]
+        await control.fail_next_hop(FAIL_HOP)
+        if tables < 16:
+            await control.route_select(0, ipv4_table=tables, expect=SLVERR)
+            await control.route_select(0, ipv6_table=tables, expect=SLVERR)
+            await control.arm_route(tables, Descriptor(), expect=SLVERR)
+            code = await control.commit_route(tables)
+            assert code == regs.COMMIT_BAD_TABLE, f"route commit of table {tables} left code {code}"
+        if self.parameters["PROFILES"] <= ROUTE_PROFILE + 1:
+            return []
+
+        table = tables - 1
+        leaf_size = self.parameters["LEAF_SIZE"]
+        first_id = self.parameters["RULES"] - ROUTES
+        entries = packed_routes("ipv4", ROUTES, leaf_size, self.seed, first_id=first_id)
+        bounds = await route_region(control, ROUTE_REGION, 3, SLOTS)
+        await load_table(control, table, entries, ROUTE_REGION, bounds)
+        await control.route_select(ROUTE_PROFILE, ipv4_table=table)
+        await control.default_next_hop(ROUTE_PROFILE, self.rng.getrandbits(16))
+        await control.commit_ok(ROUTE_PROFILE, 0, spill=True)
+        self.routed = True
+        return rulegen.route_keys(entries, ROUTE_KEYS, f"{self.seed}/route", ROUTE_PROFILE)
 
     def check_init_time(self, done):
         geometry = self.reference.geometry
@@ -193,6 +232,8 @@ class LookupSweep(SweepBase):
         kinds = ["hit", "spill_hit", "miss"] + (["err_bad_key"] if profiles < 64 else [])
         coverage.require_bins("sk.result.kind", kinds, start)
         coverage.require_bins("sk.result.latency", ["exact", "after_stall"], start)
+        if self.routed:
+            coverage.require_bins("sk.route.result", ["route_hit_ipv4", "route_miss_ipv4"], start)
 
     def stream(self, pool, update):
         while not update.done() or (
@@ -238,6 +279,8 @@ class LookupSweep(SweepBase):
             regs.COUNT_SPILL_HITS: kinds["spill_hit"],
             regs.COUNT_MISSES: kinds["miss"],
             regs.COUNT_BAD_KEYS: kinds["bad_key"],
+            regs.COUNT_ROUTE_HITS: kinds["route_hit"],
+            regs.COUNT_ROUTE_MISSES: kinds["route_miss"],
         }
         for index, value in wanted.items():
             actual = await self.control.counter(index)
