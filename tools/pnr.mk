@@ -68,6 +68,7 @@ pnr-%: pnr-check-tools
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_NUM_CORES) \
 	  PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v) \
 	  PNR_DIE=$(PNR_DIE_$*) PNR_UTILIZATION=$(PNR_UTILIZATION_$*) PNR_HALO="$(PNR_HALO_$*)" \
+	  PNR_MACRO_PLACEMENT=$(PNR_MACRO_PLACEMENT_$*) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/flow.log; echo "pnr $*: layout failed"; exit 1; }
 	@date +%s > $(PNR_DIR)/$*/routed
@@ -102,11 +103,14 @@ pnr-report:
 GATE_PARAMS = $(TOP_SMALL)
 GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_TESTS := gate_lookup_ipv4 gate_reset_known
+GATE_TESTS := gate_lookup gate_reset_known
 GATE_TIMEOUT ?= 3600
 
-# the netlist takes no parameters, so its header gets the harness's names with
-# the synthesized values; the test's identity check reads them back from CONFIG
+# The netlist takes no parameters, so its header gets those of the RTL top,
+# with the synthesized values where the configuration sets them. The test's
+# identity check reads them back from CONFIG.
+GATE_HEADER_VALUES = $(foreach param,$(GATE_PARAMS),-e 's/^parameter int $(firstword $(subst =, ,$(param))) = .*/parameter int $(param)/')
+
 $(GATE_NETLIST): $(RTL_FILES) $(SYNTH_SDC)
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/synth
@@ -117,8 +121,10 @@ $(GATE_NETLIST): $(RTL_FILES) $(SYNTH_SDC)
 	  gatesyn tools/synth.tcl > $(GATE_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/synth/synth.log; echo "gate: synthesis failed"; exit 1; }
 	@grep -q '^module sk_acl_top(' $(GATE_DIR)/synth/sk_acl_top.v || { echo "gate: no top module header"; exit 1; }
-	@sed -e '0,/^module sk_acl_top(/s//module sk_acl_top #($(foreach param,$(GATE_PARAMS),parameter int $(param)$(COMMA)) parameter int REGIONS = 2 * PROFILES) (/' \
-	  $(GATE_DIR)/synth/sk_acl_top.v > $@
+	@params=$$(sed -n -e '/^#($$/,/^) ($$/s/^ *\(parameter .*[^,]\),*$$/\1/p' rtl/sk_acl_top.sv \
+	  | sed $(GATE_HEADER_VALUES) | paste -sd, -); \
+	  test -n "$$params" || { echo "gate: no parameters in the header of rtl/sk_acl_top.sv"; exit 1; }; \
+	  sed -e "0,/^module sk_acl_top(/s//module sk_acl_top #($$params) (/" $(GATE_DIR)/synth/sk_acl_top.v > $@
 
 define gate_test
 .PHONY: test-$(1)
@@ -136,7 +142,7 @@ $(1)_PARAMS := $(GATE_PARAMS)
 $(1)_SIM_FLAGS := -nospecify
 endef
 
-$(eval $(call gate_test,gate_lookup_ipv4,test_lookup_ipv4))
+$(eval $(call gate_test,gate_lookup,test_gate_lookup))
 $(eval $(call gate_test,gate_reset_known,test_reset_known))
 
 gate: $(addprefix test-,$(GATE_TESTS))
