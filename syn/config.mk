@@ -2,8 +2,9 @@
 # chosen on the command line by PNR_RUN (its name), PNR_TOP (the module laid
 # out), PNR_NETLIST (its synthesized netlist), either PNR_DIE (the side of a
 # square die in um, for runs with macros) or PNR_UTILIZATION (core
-# utilization in percent), and PNR_HALO (the macro halo in um, x and y, where
-# a run needs more than 2 um).
+# utilization in percent), PNR_HALO (the macro halo in um, x and y, where
+# a run needs more than 2 um) and PNR_MACRO_PLACEMENT (a script in this folder
+# that places the run's macros ahead of the macro placer).
 
 SK_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
@@ -25,6 +26,7 @@ SK_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(SK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = $(if $(PNR_HALO),$(PNR_HALO),2 2)
+export MACRO_PLACEMENT_TCL = $(if $(PNR_MACRO_PLACEMENT),$(abspath $(SK_SYN_DIR)$(PNR_MACRO_PLACEMENT)))
 export POST_MACRO_PLACE_TCL = $(abspath $(SK_SYN_DIR)macro_snap.tcl)
 export GDS_ALLOW_EMPTY = fake.*
 

@@ -18,7 +18,7 @@ PNR_PARAMS_ingress = $(call pnr_pass,PROFILES)
 PNR_UTILIZATION_ingress := 40
 
 PNR_TOP_root := sk_root
-PNR_PARAMS_root = $(call pnr_pass,PROFILES TREES)
+PNR_PARAMS_root = $(call pnr_pass,PROFILES TREES ROUTE_TABLES)
 PNR_UTILIZATION_root := 40
 
 # The delay line has 17,655 pins, which at 40 % filled every pin track along
@@ -53,7 +53,7 @@ PNR_TOP_resq := sk_resq
 PNR_UTILIZATION_resq := 40
 
 PNR_TOP_update := sk_update
-PNR_PARAMS_update = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES)
+PNR_PARAMS_update = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES ROUTE_TABLES)
 PNR_UTILIZATION_update := 40
 
 PNR_TOP_ecc := sk_ecc
@@ -63,11 +63,17 @@ PNR_UTILIZATION_ecc := 40
 PNR_TOP_stats := sk_stats
 PNR_PARAMS_stats = $(call pnr_pass,RULES)
 PNR_DIE_stats := 150
-# Each register file has 210 pins on one long side, on every third M4 track,
-# and with 2 um halos two facing columns of pins left the router too few
-# tracks between them.
+# Each register file has 210 pins on one long side, on every third M4 track.
+# Where the macro placer left two pin sides facing each other, or a pin side
+# facing a macro within 30 um, the router reached the pins through vias on
+# the one M5 track at the pin edge and left violations there, with 2 um and
+# with 6 um halos. The macros therefore stand in columns whose pin sides face
+# wide bands of cells, and the halo keeps cells 6 um off the pins. Violations
+# remain on the pin sides that face the middle band, mostly where the M6
+# supply stripes cross them.
 PNR_HALO_stats := 6 2
+PNR_MACRO_PLACEMENT_stats := stats_macros.tcl
 
 PNR_TOP_csr := sk_csr
-PNR_PARAMS_csr = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES SPILL)
+PNR_PARAMS_csr = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES SPILL ROUTE_TABLES)
 PNR_UTILIZATION_csr := 40
