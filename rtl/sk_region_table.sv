@@ -232,34 +232,46 @@ module sk_region_table
   assign o_bounds_done = done_r;
   assign o_bounds_ok   = done_ok_r;
 
-  // burst lookup, refused while a bounds write holds the view or is applied
+  // burst lookup, refused while a bounds write holds the view or is applied. The
+  // select is an and-or over one-hot hits, because a priority chain over every
+  // region missed the clock on the path from the image address.
   always_comb begin
     o_lookup_bounds = '0;
     for (int p = 0; p < TREES; p++) begin
       for (int r = 0; r < REGIONS; r++) begin
-        if (i_lookup_pipeline == TREE_W'(p) && i_lookup_region == REGION_W'(r)) begin
-          o_lookup_bounds = view[p][r];
-        end
+        o_lookup_bounds |= view[p][r] &
+            {$bits(bounds_t) {i_lookup_pipeline == TREE_W'(p) && i_lookup_region == REGION_W'(r)}};
       end
     end
   end
 
   assign o_lookup_valid = !request_r.valid && !check_r.valid;
 
-  // register reads
+  // register reads, an and-or over one-hot hits like the burst lookup
+  logic [$bits(region_state_e)-1:0] read_state;
+
   always_comb begin
+    logic read_hit;
     o_region_bounds = '0;
-    o_region_state  = REGION_FREE;
+    read_state = '0;
     for (int p = 0; p < TREES; p++) begin
       for (int r = 0; r < REGIONS; r++) begin
-        if (i_region_pipeline == TREE_W'(p) && i_region_index == REGION_W'(r)) begin
-          o_region_bounds = range_valid(i_region_mem) ? bounds_r[p][r][range_index(i_region_mem)] :
-              '0;
-          o_region_state = state_r[p][r] == REGION_RETIRING ? REGION_DRAINING : state_r[p][r];
-        end
+        read_hit = i_region_pipeline == TREE_W'(p) && i_region_index == REGION_W'(r);
+        o_region_bounds |= bounds_r[p][r][range_index(
+            i_region_mem
+        )] & {$bits(
+            bounds_t
+        ) {read_hit && range_valid(
+            i_region_mem
+        )}};
+        read_state |= (state_r[p][r] == REGION_RETIRING ? REGION_DRAINING : state_r[p][r]) & {$bits(
+            region_state_e
+        ) {read_hit}};
       end
     end
   end
+
+  assign o_region_state = region_state_e'(read_state);
 
   logic unused_apply;
   assign unused_apply = ^{
