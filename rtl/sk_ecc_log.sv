@@ -95,7 +95,7 @@ module sk_ecc_log
 
   assign uncorrectable_valid = report_valid_r & report_uncorrectable_r;
   assign candidates = (|uncorrectable_valid) ? uncorrectable_valid : report_valid_r;
-  assign pick = candidates & (~candidates + 1'b1);
+  assign pick = MEMS'(lowest_one(PICK_W'(candidates)));
 
   always_comb begin
     pick_scrub = 1'b0;

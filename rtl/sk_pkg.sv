@@ -465,6 +465,19 @@ package sk_pkg;
     logic [INJ_POS_W-1:0] pos0;
   } inj_arm_t;
 
+  // one-hot lowest set bit, by a prefix or of log depth; x & (~x + 1) maps to a
+  // carry chain as long as the vector and missed the clock at 65 bits
+  localparam int PICK_W = 128;
+
+  function automatic logic [PICK_W-1:0] lowest_one(logic [PICK_W-1:0] bits);
+    logic [PICK_W-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < PICK_W; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~below;
+  endfunction
+
   // memories present in a build, by memory ID
   function automatic logic mnt_mem_exists(int index, int trees, int leaf_size);
     int pipeline;

@@ -230,7 +230,7 @@ module sk_scrub
   logic [MEMS-1:0] repair_select;
 
   assign round_ready = pending_r & available;
-  assign round_pick  = round_ready & (~round_ready + 1'b1);
+  assign round_pick  = MEMS'(lowest_one(PICK_W'(round_ready)));
   assign round_load  = load && !(|repair_ready) && (|round_ready);
 
   always_comb begin
