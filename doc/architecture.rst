@@ -22,7 +22,8 @@ Units
        normalization (IPv4 mapping, profile range check).
    * - ``sk_root``
      - Descriptor banks, select bits, armed bits, default and fail actions,
-       root epoch. Samples all of them with the key at stage 2.
+       route descriptors, route selects, default and fail next hops, root
+       epoch. Samples all of them with the key at stage 2.
    * - ``sk_keyline``
      - Shared key delay line from stage 3 to stage 37, tapped by every tree,
        the spill bank and the merge. Reports the oldest epoch in flight.
@@ -34,10 +35,12 @@ Units
      - Spill bank: entries in flops, eight compared per level, shadow and
        active bits, drain tracking.
    * - ``sk_merge``
-     - Best of the trees and the spill bank, action read, result format, and
-       the bus registers and status register of the action memory.
+     - Best of the trees and the spill bank, route winner, action read,
+       result and route result format, and the bus registers and status
+       register of the action memory.
    * - ``sk_resq``
-     - 40-entry result queue with its output register.
+     - 40-entry result queue of 96-bit entries (result and route result)
+       with its output register.
    * - ``sk_update``
      - Image port, burst checks and burst counts (``sk_img_write``), row
        assembly (``sk_img_data``), region table, bounds checks and epoch
@@ -81,8 +84,8 @@ the key during stage ``s`` is ``line[s]``.
      - IPv4 mapping, profile check.
    * - 2
      - ``sk_root``
-     - Root sample: descriptors, spill eligibility, epoch, default and fail
-       actions.
+     - Root sample: descriptors, the route table of the last pipeline,
+       spill eligibility, epoch, default and fail actions and next hops.
    * - 3 to 5, 6 to 8
      - ``sk_cut``
      - Cut levels 0 and 1: address, read and correct, decode.
@@ -99,7 +102,7 @@ the key during stage ``s`` is ``line[s]``.
      - Eight levels of eight entries, two stages each, with a running best.
    * - 32, 33
      - ``sk_merge``
-     - Best of the trees and the spill result.
+     - Best of the trees and the spill result, route winner.
    * - 34 to 36
      - ``sk_merge``
      - Action address, read and correct, word select.
@@ -464,9 +467,58 @@ this rule and show that a B response offered when the last report reaches the
 head lets such a commit be refused.
 
 A commit is evaluated in one cycle from the profile's descriptor states and the
-region table. At the commit point the new regions go ACTIVE and the old ones
+region table. A route commit is evaluated in the same way, with the route
+table's descriptor state standing in for the last pipeline's tree of a
+profile. At the commit point the new regions go ACTIVE and the old ones
 RETIRING, and one cycle later ``sk_root`` and ``sk_spill`` load the new
 root-visible state. At the second cycle the retired regions become DRAINING
 and record the new epoch. A DRAINING region becomes FREE when the root epoch
 has reached its epoch and no key between stage 3 and stage 34 carries an older
 one.
+
+Route lookup
+------------
+
+Route tables add no memory and no stage. The last tree pipeline walks either
+the key's profile tree or a route table, and the merge takes the route winner
+from it, so L stays 38 and the admission rate is unchanged.
+
+``sk_root`` holds the route descriptors in two banks per table, with an
+architectural select bit flipped at the commit point and a root select bit
+flipped at the apply cycle, exactly like a tree's, and an armed bit. Each
+profile has a staged and a current route select and default next hop, which
+the profile's commit makes current at its apply cycle together with the
+default action. The fail next hop has an architectural copy and a root copy
+one cycle behind, like the fail action.
+
+At the root sample the key's profile picks its current route select, and the
+key's ``ipv4`` bit picks the IPv4 or IPv6 half of it. To keep this path as
+short as the plain descriptor choice, every profile's table choice for both
+families is decoded to a one-hot table mask from registers alone, so behind
+the profile multiplexer the table choice is one and-or over the visible route
+descriptors. The sampled descriptor replaces the profile's own descriptor for
+pipeline ``TREES - 1`` when the profile routes, and it is marked invalid when
+the key's family has no enabled table, so that pipeline reads nothing for the
+key. The line carries a route bit, the default next hop and the fail next hop
+from stage 3 on. The descriptor of the next cycle, which the cut-0 memory uses
+to announce its next read, follows the same choice.
+
+``sk_commit`` evaluates a route commit against the table's descriptor state,
+which ``sk_root`` presents in place of the last pipeline's state of the
+profile, and against the region table of the last pipeline. A profile commit
+also reads whether the profile's staged route select enables a table, for the
+ROUTE_CONFLICT check, which comes after every other check. The commit point
+and apply events carry a route bit and the table number, with profile, mask
+and spill flag zero, so the spill bank and the profile state never act on a
+route commit.
+
+In ``sk_merge`` the last pipeline's hit is masked out of the rule winner for a
+key whose line has the route bit, while its uncorrectable flag still counts.
+The route winner (hit, rule ID and action index) is registered beside the rule
+winner at stage 33 and carried in its own registers to the result stage, so
+the action memory's read enable and address see no new logic. The result
+stage forms the route result from the first case of the specification that
+applies and counts route hits and misses. The result queue stores the 64
+result bits and the 32 route bits of every result, and ``o_res_tuser`` carries
+the route bits with zero above them.
+

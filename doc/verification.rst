@@ -63,8 +63,9 @@ Scoreboard checks
    * - Check
      - Rule
    * - Order
-     - Results are paired with accepted keys in acceptance order, and each is
-       compared field by field with the model's result for that key.
+     - Results are paired with accepted keys in acceptance order, and the
+       TDATA and TUSER of each are compared field by field with the model's
+       result and route result for that key. TUSER bits 63:32 must be zero.
    * - Duplication
      - A result that arrives with no accepted key waiting is an error.
    * - Loss
@@ -97,7 +98,21 @@ states and the error paths.
 The image builder lays out CutSplit trees from the memory image formats of the
 interface specification. Its output is stimulus only. A walker that follows
 the image, as the tree pipelines do, checks the builder in the model's own
-tests. The rule generators make named rule sets of 300 to 2,000 rules in the
+tests.
+
+The model also keeps every committed version of every route table and the
+route select and default next hop of every profile's version, and finds the
+route winner by a linear search over the table that the key's profile selects
+for the key's family. ``build_route_table`` lays out a route table for the last
+pipeline, cutting and splitting on the destination address, with each entry's
+next hop as its slot's action index. ``rulegen.route_set`` makes forwarding
+tables of one family with nested prefixes, with or without a default route
+and with host routes, every entry at priority 128 - n for a mapped destination
+length n and wildcards elsewhere. ``rulegen.route_keys`` gives keys inside each
+prefix, on its first and last address and one address outside either end. A
+plain longest-prefix search (``skmodel/lpm.py``), which imports nothing from
+the model, checks the model on these sets in the model's own tests and every
+next hop of the route tests. The rule generators make named rule sets of 300 to 2,000 rules in the
 styles of an IPv4 firewall, a router ACL and ipchains, their IPv6 forms and
 mixtures of both, and one name always gives the same rules. Tests take a whole
 set or part of one. ``make test-model-py`` runs the model's own tests with
@@ -153,7 +168,10 @@ unit. Names are as registered with make.
    * - ``front``, ``front_wide``, ``front_single``
      - Ingress, root, key line, merge, result queue
      - Admission slot and credit limit, keys at T - 2 to T + 1 around a
-       commit point, merge ties, misses, bad keys and errors.
+       commit point, merge ties, misses, bad keys and errors. Route tables
+       chosen by family, shared tables, route and profile commits around the
+       commit point, default and fail next hops, errors on the route walk and
+       on the action read, and TUSER of every result under back-pressure.
    * - ``split_level0``, ``split_level5``
      - Split level
      - Thresholds and fields at their edges, pass-through, ECC errors,
@@ -181,6 +199,11 @@ unit. Names are as registered with make.
        burst, and commits in the cycle after B. The bench emulates the root,
        the key line and the slots behind the bus, and checks that no row
        lands in a region that a key still holds.
+   * - ``update_route_small``, ``update_route_wide``, ``update_route_single``
+     - Update engine
+     - Every route commit code and ROUTE_CONFLICT, a route commit that
+       activates and retires regions of the last pipeline, route and profile
+       commits back to back, against the bench's model.
    * - ``update_races_small``, ``update_races_wide``, ``update_held_release``
      - Update engine
      - The protocol models' counterexamples as directed cases, each driven
@@ -200,7 +223,8 @@ unit. Names are as registered with make.
      - Control slave
      - Reset values, refusals, commit timing, back-to-back writes, the spill
        load path, region bounds, interrupts and counters, the ECC and
-       statistics registers, random traffic, reset in traffic.
+       statistics registers, the route registers and command forms, random
+       traffic, reset in traffic.
    * - ``reclaim_random``
      - Root, key line, region table, commit engine
      - The reclaim proof's harness under random traffic (see `Formal
@@ -251,6 +275,59 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
    * - ``top_multi_tree``
      - Two trees and spill entries per profile, one tree rewritten while the
        other stays live (2 trees).
+   * - ``top_gate_lookup``
+     - A 47-rule deep tree and two spill entries of one profile committed
+       together, with keys through cut 0, cut 1, every split level and the
+       leaf, both ends of the spill bank and the action read. The same test
+       runs on the synthesized netlist (``make gate``).
+   * - ``top_route_lookup``
+     - Route tables of both families, with and without a default route,
+       beside rule trees of the same profiles in pipeline 0, a profile that
+       does not route with a tree in each pipeline and a profile with routes
+       only. Keys at full load on prefix boundaries, a hitless update of a
+       shared table under traffic, every next hop also checked against the
+       longest-prefix search (2 trees).
+   * - ``top_route_families``
+     - An IPv6 table with ``::/0`` and short prefixes beside an IPv4 table
+       without a default route, next hops checked against a longest-prefix
+       search of the key's own family.
+   * - ``top_route_shared``
+     - One table selected by four profiles, two by family IPv4 and two by
+       IPv6, and route commits at full load until every profile has keys at
+       T - 2 to T + 1.
+   * - ``top_route_capacity_small``, ``top_route_capacity_default``
+     - A table of exactly the route capacity, then a second full table
+       written into the other half under traffic and committed (4 trees at
+       1,024 rules, and the default configuration).
+   * - ``top_route_conflict_t4``, ``sweep_route_t1_l8_r2k_s16_p4``
+     - A route-only profile, a rule-only profile and the refused profile
+       commit (ROUTE_CONFLICT), at 4 trees and at 1 tree.
+   * - ``top_route_backpressure``
+     - Routed keys at full rate under random stalls and stalls of 12, 45 and
+       250 cycles, TDATA and TUSER in order, exact latency where the port
+       was ready.
+   * - ``top_route_next_hop_window``
+     - Default next hops and route selects at T - 2 to T + 1, two commits of
+       one profile back to back, and ``FAIL_NEXT_HOP`` written in
+       consecutive cycles with bad keys (2 trees).
+   * - ``top_route_commit_refusals``
+     - Every route commit code and ROUTE_CONFLICT, the route-form
+       ``DESC_WRITE``, ``ROUTE_SELECT`` and ``DEFAULT_NEXT_HOP`` refusals, and
+       an image burst racing a route commit (2 trees).
+   * - ``top_route_commit_order``
+     - Profile and route commits back to back in both orders, and a route
+       descriptor written right behind them.
+   * - ``top_route_last_region``
+     - Each table update waits for the drain of the region that the previous
+       route commit retired (2 profiles, 3 regions).
+   * - ``top_route_ecc``
+     - Single-bit and double-bit errors in a live split node of a route
+       table: fail action, fail next hop, log entry and interrupt for the
+       keys that read it.
+   * - ``top_route_reset``
+     - Reset with a route commit and an image burst open, then a first
+       access on every port, the route registers at reset, and next hop 0
+       until the first commit.
    * - ``top_rewrite_full_rate``
      - Mixed IPv4 and IPv6 keys at seven in eight cycles while a tree image is
        written and committed, with no slot refused (8,192 rules).
@@ -394,7 +471,10 @@ The parameter sweep (``sweep_*``) builds the top level at ten points that
 together span 1 to 4 trees, 4- and 8-slot leaves, 1,024 to 8,192 rules, 16 to
 64 spill entries and 1 to 64 profiles. Each point loads two profiles over every
 tree and the spill bank, rewrites one tree under full load and runs keys
-against random back-pressure. Two more points check the statistics counters at
+against random back-pressure, and every point checks the route register and
+commit refusals one table past ``ROUTE_TABLES``, which runs from 1 to 16 over
+the points. Points with three or more profiles also route one profile through
+the last table. Two more points check the statistics counters at
 the edges of the rule ID space. The sweep stops at 8,192 rules, and
 ``top_rewrite_target`` and ``stats_full`` run at 32,768.
 
@@ -460,6 +540,16 @@ test exports its bins, which ``make coverage`` sums.
        read: cut 0, cut 1, split 0 to split 5, or the leaf when the tree is
        one leaf. It is taken from the testbench's walk of the committed image
        for every checked key.
+   * - ``sk.route.result``
+     - Route hits and misses of IPv4 and of IPv6 keys that have a table.
+   * - ``sk.route.walk``
+     - A route winner reached through cut levels only, and one reached
+       through a split level.
+   * - ``sk.route.commit``
+     - Route commits taken, and refused with BAD_TABLE, NOT_ARMED,
+       REGION_BUSY and ROWS_PENDING.
+   * - ``sk.commit.route_conflict``
+     - A profile commit refused with ROUTE_CONFLICT.
 
 The head-and-slot bench samples its own cover points
 (``dv/unit/mnt/mnt_coverage.py``), which ``make coverage`` sums with the
