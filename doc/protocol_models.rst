@@ -1,47 +1,54 @@
 Protocol models
 ===============
 
-The commit, reclaim and write-hold protocol of ``sk_update`` and the
-maintenance network that carries image rows to the memories are model-checked
-in Murphi. Three models in ``model/`` check them at the smallest size at which
-their requests collide. The message model (``commit_messages.m``) has no clock
-and lets every event happen in any order that the protocol allows. The commit
-pipeline model (``commit_pipeline.m``) advances the root sample, the commit
-point, the delayed apply, the epoch delay line and the drain check together,
-one rule per clock, with every input chosen freely in every cycle. The
-maintenance network model (``mnt_pipeline.m``) steps image rows through row
-assembly, the head, the request bus, the memory slot, the status return and
-the head's count pipeline cycle by cycle, against commits, bounds writes,
-write responses and the slot's scrub entry.
+The commit, reclaim and write-hold protocol of ``sk_update``, the route commit
+and the maintenance network that carries image rows to the memories are
+model-checked in Murphi. Three models in ``model/`` check them at the smallest
+size at which their requests collide. The message model (``commit_messages.m``)
+has no clock and lets every event happen in any order that the protocol allows.
+The commit pipeline model (``commit_pipeline.m``) advances the root sample, the
+commit point, the delayed apply, the epoch delay line and the drain check
+together, one rule per clock, with every input chosen freely in every cycle.
+The maintenance network model (``mnt_pipeline.m``) steps image rows through row
+assembly, the head, the request bus, the memory slot, the status return and the
+head's count pipeline cycle by cycle, against commits, bounds writes, write
+responses and the slot's scrub entry.
 
-All three are run by ``make -C model``. It needs the Debian package rumur
-and a C compiler. The generated verifiers are compiled with ``-O2 -mcx16``,
-and everything they produce goes to ``build/model/``. The models run with four
-threads. The counterexample runs below use one thread, which keeps the search
-order, and so the first error found, the same from run to run. A run fails if
-a property fails, if a cover point is never reached, if the verifier does not
-report a complete search, or if it runs past five minutes.
+The message and commit pipeline models each run in two configurations, set by
+constants at the top of their files. The spill configuration has one profile,
+one spill entry and two default actions. The route configuration has the route
+table of the last pipeline, the route selects of the profiles and the route
+commit, and it leaves out the spill bank and the default action (see `Route
+commit`_). The five runs are made by ``make -C model``. It needs the Debian
+package rumur and a C compiler. The generated verifiers are compiled with
+``-O2 -mcx16``, and everything they produce goes to ``build/model/``. The
+models run with four threads. The counterexample runs below use one thread,
+which keeps the search order, and so the first error found, the same from run
+to run. A run fails if a property fails, if a cover point is never reached, if
+the verifier does not report a complete search, or if it runs past five
+minutes.
 
 Message model
 -------------
 
-Keys and commits travel to the root in one in-order channel. An accepted
-commit puts an apply message into that channel at its commit point, behind
-every key already accepted, so keys ahead of it sample the old version and
-keys behind it sample the new one. The apply message makes every change that
-the design makes at T + D: it flips the select bits of the masked trees, loads
-the spill active bits from their shadow bits, installs the staged default
-action, increments the epoch and turns RETIRING regions into DRAINING ones
-that record the new epoch. Keys that have sampled the root wait in a second
-in-order channel until they leave, and they hold the region and spill entries
-they sampled until then.
+Keys and commits travel to the root in one in-order channel. An accepted commit
+puts an apply message into that channel at its commit point, behind every key
+already accepted, so keys ahead of it sample the old version and keys behind it
+sample the new one. The apply message makes every change that the design makes
+at T + D: it flips the select bits of the masked trees, loads the spill active
+bits from their shadow bits, installs the staged default action and route
+select, increments the epoch and turns RETIRING regions into DRAINING ones that
+record the new epoch. Keys that have sampled the root wait in a second in-order
+channel until they leave, and they hold the region and spill entries they
+sampled until then.
 
-An image write is checked when it arrives. A write to a FREE region is
-accepted and adds a pending row, a write to an ACTIVE region is refused, and a
-write to a RETIRING or DRAINING region is held at the head of the address
-channel until its region is FREE (accepted) or ACTIVE (refused). Rows land one
-at a time at any later step. The control port executes descriptor writes,
-empty-descriptor writes, spill loads and disarms, default-action writes and
+An image write is checked when it arrives. A write to a FREE region is accepted
+and adds a pending row, a write to an ACTIVE region is refused, and a write to
+a RETIRING or DRAINING region is held at the head of the address channel until
+its region is FREE (accepted) or ACTIVE (refused). Rows land one at a time at
+any later step. The control port executes descriptor writes, empty-descriptor
+writes, spill loads and disarms, default-action writes and commits, and in the
+route configuration also route descriptor writes, route select writes and route
 commits. It stays busy from a commit's point until the commit's apply message
 has reached the root.
 
@@ -78,7 +85,9 @@ cycle from the inputs of that cycle:
 * an image address for either region, or none;
 * a row landing for either region with a pending row, or none;
 * one control write: descriptor, spill load, spill disarm, default action or
-  commit with any tree and spill flags, or none.
+  commit with any tree and spill flags, or none. The route configuration
+  replaces the spill and default-action writes with route descriptor writes,
+  route select writes and route commits.
 
 The root key samples the select bit, the selected descriptor, the spill active
 bits, the live default action and the epoch. A DRAINING region or spill entry
@@ -94,6 +103,44 @@ point, and for a held write the cycles it has been held. It stops with an
 error if a region retired at T is not FREE in cycle T + 5 or a write is held
 for more than four cycles, whatever the traffic. For the design's pipeline the
 same bound is FREE by cycle T + 35 (T + last read stage + 1).
+
+Route commit
+------------
+
+The route configuration adds one route table, walked by the last tree
+pipeline, which is the one tree pipeline of the models. The table has a
+descriptor with an active and a shadow bank, an architectural select bit, a
+root select bit and an armed bit. A descriptor write in route form writes the
+bank that the architectural select bit does not name and arms the table. A
+route commit is refused if the table is not armed (NOT_ARMED), if its shadow
+descriptor names a region that is neither FREE nor the table's own current
+region (REGION_BUSY), or if that region has a pending row, an address
+handshake in the commit's own cycle included (ROWS_PENDING). Otherwise, at the
+commit point T, the new region becomes ACTIVE, the table's previous region
+becomes RETIRING, the armed bit is cleared and the architectural select bit
+flips. At T + D the root select bit flips, the previous region turns DRAINING
+with the new epoch, and the epoch increments. In the message model a route
+commit puts a route apply message into the key channel, as a profile commit
+puts its apply message there. Both kinds of commit hold the control port in
+the same way.
+
+Each profile has a route select, which the models reduce to one bit: when it
+is set, the profile enables the table for the family of the keys. It is staged
+by a control write and made current at T + D by the profile's next accepted
+commit, whatever the commit's mask, together with its default action. A key of
+a profile whose current select is set walks the table's descriptor, which the
+root samples with the rest of the key's version, and it holds the table's
+region until its last read. A key of any other profile walks its profile's own
+descriptor. A profile commit is refused for a route conflict, after every
+other check, if the profile's staged select is set and the descriptor that the
+last pipeline would have after the commit is valid. That descriptor is the
+shadow bank if the mask names the last tree, and the active bank otherwise.
+
+In the message model the route configuration has two profiles, which share
+the table. Profile 0 can also keep a tree in the last pipeline, and profile 1
+only routes. The commit pipeline model has one profile (see `Left out`_).
+Empty descriptors can be written for profiles, so that a profile can leave its
+tree for the table, and in the message model also for the table.
 
 Maintenance network model
 -------------------------
@@ -161,34 +208,57 @@ no key holds a FREE region.
 Sizes
 -----
 
+The spill configurations are the message and commit pipeline columns, and the
+route configurations the two route columns.
+
 .. list-table::
    :header-rows: 1
 
    * - Item
-     - Message model
-     - Commit pipeline model
-     - Network model
+     - Message
+     - Route message
+     - Commit pipeline
+     - Route pipeline
+     - Network
    * - Profiles
+     - 1
+     - 2, one of which only routes
      - 1
      - 1
      - 1
    * - Trees
      - 1
+     - 1, the last pipeline
      - 1
+     - 1, the last pipeline
      - 1
+   * - Route tables
+     - none
+     - 1
+     - none
+     - 1
+     - none
    * - Regions of the tree
      - 2, symmetric
+     - 2, symmetric
+     - 2
      - 2
      - 2
    * - Memories
      - none
      - none
+     - none
+     - none
      - 1, with one image and one scrub entry
    * - Spill entries
      - 1
+     - none
      - 1
      - none
+     - none
    * - Pending rows per region
+     - at most 1
+     - at most 1
      - at most 1
      - at most 1
      - at most 1, rows of both regions in flight together
@@ -196,29 +266,52 @@ Sizes
      - 1
      - 1
      - 1
+     - 1
+     - 1
    * - Default action values
      - 2
+     - 1
      - 2
+     - 1
      - none
    * - Epoch
+     - 2 bits
+     - 2 bits
      - 2 bits
      - 2 bits
      - none
    * - Keys in flight
      - up to 2 before the root and 2 past it
+     - up to 2 before the root and 1 past it
+     - one per stage, stages 1 to 4
      - one per stage, stages 1 to 4
      - none
    * - Descriptor values
      - empty or either region
+     - empty or either region, for the table too
      - either region (empty at reset)
+     - empty or either region for the profile, either region for the table
+       (empty at reset)
      - either region (empty at reset)
    * - Image writes before a waiting scrub entry takes its turn
+     - none
+     - none
      - none
      - none
      - 2 (15 in the design)
 
 Left out
 ~~~~~~~~
+
+The message and commit pipeline models hold every pair of descriptor banks as
+an active and a shadow bank rather than by number, so that the select bit is
+implied. The shadow bank is undefined from the apply of its commit until the
+next descriptor write. The verifier stops on any read of an undefined value, so
+the models also check that no idle bank is read. In the commit pipeline model a
+descriptor write in the cycle of its tree's apply goes to the bank that the
+apply makes active, because the design picks the bank with the select bit of
+that cycle. A route descriptor write in the same cycle goes to the shadow bank,
+because the architectural select bit has already flipped at the commit point.
 
 A second tree was tried in the message model, which explored 41 million states
 in five minutes without finishing, so it is left out. Every tree has its own
@@ -228,9 +321,34 @@ exercised by commits that carry only the spill flag. The message and commit
 pipeline models flip every masked select bit in the same step as the rest of
 the apply.
 
-A second spill entry and a second profile are left out because entries do not
-interact. The commit acts on each entry owned by its profile through one owner
-compare, and is left to simulation.
+A second spill entry and a second profile are left out of the spill
+configuration because entries do not interact. The commit acts on each entry
+owned by its profile through one owner compare, and is left to simulation.
+
+The route configurations were first run at a larger size. With two profiles
+that could both keep a tree and two keys past the root, the message model
+explored more than 46 million states in ten minutes without finishing. With
+one key past the root it finished with 53,440,976 states in 410 s, and with
+profile 1 routing only it takes the figures under `Results`_. The route message
+configuration therefore does not check the order of two keys past the root,
+which the route pipeline configuration checks for routing keys, nor two
+profiles' trees in one region table, which no configuration has. The commit
+pipeline model with two profiles explored more than four million states in
+13 minutes without finishing, so its route configuration has one. A second
+profile that selects the table samples the same descriptor, select bit and
+epoch in the same cycle as the first and holds the same region, so it adds no
+new timing.
+
+Every key has one family, and the route select is one bit for that family. A
+key of a profile that enables only the other family's table walks nothing in
+the last pipeline, as a key of a profile with an empty descriptor does. A
+second route table has its own banks, select bits and armed bit, and it shares
+only the region table, the commit point, the apply and the epoch with the
+first, which one table already exercises. A table number out of range is
+refused (BAD_TABLE) before any state is read, so no model has one. The route
+result, the merge and the next hops are left to simulation. The default next
+hop is staged and installed by the rule of the default action, which the
+spill configurations check.
 
 The message and commit pipeline models leave out the W channel and B responses
 of the image port, bounds checks, row assembly, the maintenance network, scrub
@@ -283,18 +401,21 @@ Properties
      - A row lands only in a FREE region and never in a region that a key
        between root sample and last read holds. A spill entry is loaded only
        when no key reads it. A region or entry is freed only when no key
-       holds it.
+       holds it. A region is named by at most one committed descriptor, the
+       route table's included.
      - ``row lands in a region that is not free``,
        ``row lands in a region that a key holds``,
        ``spill entry loaded while a key reads it``,
        ``region freed while a key holds it``,
-       ``spill entry freed while a key reads it``
+       ``spill entry freed while a key reads it``,
+       ``region named by two committed descriptors``
    * - Data
-     - At the root sample, the descriptor, spill eligibility, default action
-       and epoch equal the version committed last before the key was
-       accepted. That version comes from a reference that records only what
-       the host wrote and which commits were accepted. The sampled region is
-       ACTIVE or RETIRING.
+     - At the root sample, the descriptor, spill eligibility, default action,
+       route select and epoch equal the version committed last before the key
+       was accepted, and so does the route table's descriptor for a key of a
+       profile that routes. That version comes from a reference that records
+       only what the host wrote and which commits were accepted. The region
+       that the key walks is ACTIVE or RETIRING.
      - ``key sees a version other than the one current at its acceptance``,
        ``key samples a region that no commit holds``
    * - Order
@@ -302,8 +423,13 @@ Properties
        just before it.
      - ``key sees an older version than a key accepted before it``
    * - Refusal
-     - A write is refused only for a region that the committed version names.
+     - A write is refused only for a region that a committed descriptor
+       names.
      - ``write refused to a region that is not committed``
+   * - Route select
+     - Route configurations: no profile's current version has its route
+       select set beside a valid descriptor of the last pipeline.
+     - ``route select enabled beside a tree in the last pipeline``
    * - Bounds
      - Network model: a row lands within the bounds that its region had at
        the row's address handshake.
@@ -325,7 +451,8 @@ Properties
        ``scrub write-back overwrites a newer image row``
    * - Progress
      - Message model: no deadlock once traffic stops. Commit pipeline model:
-       the reclaim and hold bounds above.
+       the reclaim and hold bounds above, for regions retired by either kind
+       of commit.
      - ``deadlock``,
        ``retired region not reclaimed within the bound``,
        ``image write held longer than the reclaim bound``
@@ -335,7 +462,8 @@ the checks that involve keys. The network model also stops with ``second row
 accepted for one region`` if a region would hold more rows than the model
 carries, which no run with the rules as decided reaches.
 
-Every cover point below must be reached, or the run fails.
+Every cover point below must be reached, or the run fails. A cover point of
+a part that a configuration leaves out counts as reached there.
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +487,27 @@ Every cover point below must be reached, or the run fails.
        commit switches the default action. A commit keeps its tree's current
        region. A commit is refused while its region drains. An update reuses
        a drained region.
+   * - Route message
+     - A key of a profile that routes, accepted before a route commit,
+       samples the old table. A route commit retires a region that a key
+       holds. A profile leaves its tree for the table and the table for a
+       tree. A profile's tree retires the region that the table's armed
+       descriptor names. A route commit keeps the table's current region. A
+       route commit is refused for pending rows, while its region drains and
+       for a region of a profile's tree. A profile commit is refused for a
+       route conflict.
+   * - Route pipeline
+     - The cover points of the commit pipeline model, except those of the
+       spill entry and the default action. A key accepted one cycle before a
+       route commit samples the old table. Routing keys are accepted in the
+       commit cycle and in the cycle before it. A write is held on the
+       table's retired region in T + 1. A route commit is refused for a row
+       accepted in its own cycle, for a held write released in that cycle,
+       while its region drains and for the region of the profile's tree. A
+       route commit keeps its region. The table takes its first region from
+       one that the profile's tree left. A profile leaves its tree for the
+       table and the table for a tree. A profile commit is refused for a
+       route conflict.
    * - Network
      - A commit is refused by a row in assembly, on the bus, waiting in its
        slot, with its report on the way back, with its report in the head's
@@ -376,9 +525,9 @@ Every cover point below must be reached, or the run fails.
 Results
 -------
 
-All three models pass with the rules as decided. The figures are from
-``make -C model`` with four threads. The time depends on the load of the
-machine and is given for a quiet one and a busy one.
+All five runs pass with the rules as decided. The figures are from
+``make -C model`` with four threads, on a machine that other jobs kept busy,
+so the times are upper figures.
 
 .. list-table::
    :header-rows: 1
@@ -388,17 +537,25 @@ machine and is given for a quiet one and a busy one.
      - Rules fired
      - Time
    * - Message
-     - 10,423,872
-     - 69,060,064
-     - 40 s to 94 s
+     - 4,045,536
+     - 26,271,472
+     - 20 s to 30 s
+   * - Route message
+     - 16,598,208
+     - 111,837,248
+     - 87 s to 108 s
    * - Commit pipeline
-     - 767,104
-     - 23,537,536
-     - 40 s to 80 s
+     - 391,040
+     - 12,072,704
+     - 32 s to 36 s
+   * - Route pipeline
+     - 1,306,112
+     - 34,508,032
+     - 93 s to 103 s
    * - Network
      - 33,280
      - 1,066,720
-     - 9 s
+     - 9 s to 18 s
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -513,6 +670,55 @@ shown, so a model that loses the power to find it fails the run.
        old row back over it.
      - A write-back is dropped if an image row was written to its row after
        the scrub read.
+   * - Route select bit flipped at the commit point
+       (``route-messages-flip-at-commit``, ``route-pipeline-flip-at-commit``)
+     - The profile's route select is set and installed by a commit with the
+       spill flag alone. A route descriptor names a region and a route commit
+       follows. In the message model a key of the profile that is still ahead
+       of the route apply samples the new table. In the commit pipeline model
+       the route commit is at T = 4, and the key accepted in T - 1 samples
+       the new table in T + 1 instead of the old, empty one.
+     - The root select bit flips at T + D, and the root reads only it.
+   * - Old route region freed at the apply without a drain
+       (``route-messages-no-drain``, ``route-pipeline-no-drain``)
+     - The profile routes, and the table is committed to region 0 at cycle
+       4. Keys are accepted in every cycle. A route commit to region 1 at
+       T = 7 retires region 0, and a write to region 0 presented in T + 1
+       is held. Region 0 is FREE after the apply at the end of T + 1, the
+       write is accepted in T + 2, and its row lands in T + 3 while the key
+       accepted in T - 1 makes its last read of region 0. The message model
+       finds the same order of events.
+     - The old region turns DRAINING at T + D with the new epoch and is FREE
+       only once no older key is in flight.
+   * - Route commit without the pending-row check
+       (``route-messages-no-pending``, ``route-pipeline-no-pending``)
+     - An image address for region 0 is accepted in cycle 0, when the route
+       descriptor for region 0 is written. The route commit in cycle 1 makes
+       region 0 ACTIVE, and the row lands in it in cycle 2.
+     - A route commit counts pending rows of its region, an address
+       handshake in its own cycle included, exactly as a profile commit does.
+   * - Route commit exempt for the current region of profile 0
+       (``route-pipeline-foreign-region``)
+     - Profile 0's tree is committed to region 0 at cycle 2. A route
+       descriptor for region 0 is written before it, and the route commit at
+       cycle 4 finds region 0 ACTIVE but equal to the current region of
+       profile 0, which the route form's zero profile field names. The table
+       and profile 0 both name region 0.
+     - The REGION_BUSY exemption compares only with the table's own current
+       region.
+   * - Profile commit without the route conflict check
+       (``route-messages-no-conflict``, ``route-pipeline-no-conflict``),
+       check on the active descriptor alone
+       (``route-pipeline-conflict-before``), check on the current select
+       (``route-pipeline-conflict-live``)
+     - The same trace in all four runs. A descriptor for region 0 is written
+       for the profile's tree in cycle 0 and the route select is set in
+       cycle 1. The commit in cycle 2 names the tree and is accepted, and at
+       its apply the profile routes beside a valid tree. The check on the
+       active descriptor sees the empty descriptor that the commit replaces,
+       and the check on the current select sees it clear.
+     - The route conflict is checked on the staged select and on the
+       descriptor that the last pipeline would have after the commit.
 
 The commit pipeline model also showed how wide the epoch must be. With the last
 read moved to stage 5 and the epoch left at two bits (``pipeline-last-five``),
@@ -539,8 +745,8 @@ write, which is one rule and stays correct for any D.
 Directed cases
 ~~~~~~~~~~~~~~
 
-Every counterexample of the message and commit pipeline models is also a
-directed case in the update engine's unit bench
+Every counterexample of the spill configurations is also a directed case in
+the update engine's unit bench
 (``dv/unit/update/test_update_races.py``), run by
 ``make test-update_races_small`` and ``make test-update_races_wide``. Each
 case drives the collision in the cycle that the counterexample needs and fails
@@ -689,6 +895,94 @@ drop and status timing against its own model of the slot in every cycle.
        its rows are still on their way to their memories.
      - The commit refused with ROWS_PENDING.
 
+The route configurations' counterexamples and the route commit's decisions
+are driven at the top level by the cases below. They are not yet in the test
+suite. T is the commit point of the route commit, the cycle in which the B of
+its ``COMMIT`` write is first offered, and every key is checked against the
+reference model as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample or decision
+     - Collision driven
+     - Outcome required
+   * - ``route-messages-flip-at-commit``, ``route-pipeline-flip-at-commit``
+     - Two profiles select the table, one for IPv4 and one for IPv6, and a
+       third does not. Keys of all three at full rate, in T - 2, T - 1, T
+       and T + 1 among others, around a route commit that changes the next
+       hop of the keys' destinations.
+     - Routing keys accepted before T get the old table's next hops and
+       routing keys from T the new table's, for both profiles. The third
+       profile's results do not change.
+   * - ``route-messages-no-drain``, ``route-pipeline-no-drain``
+     - The table's current region R is read by routing keys accepted up to
+       T - 1. A route commit moves the table to another region at T, and an
+       image address for R is presented in T and in T + 1.
+     - The address is held until R reads FREE, no earlier than T + 3 and
+       after every key accepted before T has made its last read, and no
+       later than T + 35. The row is then written, and keys accepted before
+       T get the old table's next hops.
+   * - ``route-messages-no-pending``, ``route-pipeline-no-pending``
+     - An image address handshake for the region that the table's armed
+       descriptor names, in the route commit's evaluation cycle (T - 1), in
+       the cycle of the ``COMMIT`` handshake, and some cycles earlier with
+       the burst's B not yet sent.
+     - SLVERR with ROWS_PENDING each time and no change, the rows written,
+       and a route commit after the burst's B accepted.
+   * - ``route-pipeline-foreign-region``, route decision 2
+     - A route descriptor that names the current region of profile 0's
+       last-pipeline tree, then one that names that of another profile, each
+       followed by a route commit.
+     - SLVERR with REGION_BUSY and no change. The region stays ACTIVE, and
+       both the profile's ACL results and the table's next hops are
+       unchanged.
+   * - ``route-messages-no-conflict``, ``route-pipeline-no-conflict``,
+       ``route-pipeline-conflict-before``, ``route-pipeline-conflict-live``,
+       route decision 8
+     - A profile with a valid last-pipeline descriptor stages a route select
+       and commits with the spill flag alone, and with a mask that leaves out
+       the last tree. A profile that routes and has no last-pipeline tree
+       writes a valid descriptor for it and commits it with its select still
+       enabled. A profile whose current select is clear stages an enabled
+       select and commits. A commit that is also NOT_ARMED.
+     - SLVERR with ROUTE_CONFLICT and no change in the first three, the
+       staged select left staged. NOT_ARMED in the last.
+   * - Route decisions 3 and 4
+     - A route commit whose descriptor names the table's current region,
+       and one whose descriptor is empty.
+     - The first is accepted, its region stays ACTIVE and writes to it are
+       refused. The second retires the region, and routing keys from T get
+       the default next hop with ``route_hit`` clear.
+   * - Route decision 5, cover point of a held write released in the route
+       commit cycle
+     - The table's retired region is named by its next armed descriptor
+       while a write to it is held, and the route commit is evaluated in the
+       first cycle in which the region reads FREE. A route commit naming a
+       DRAINING region before that.
+     - REGION_BUSY while the region drains. ROWS_PENDING in the cycle of the
+       release, with the write accepted. The next route commit after the
+       write's B is accepted.
+   * - Route decision 6
+     - A route commit at T, a route descriptor write and a second route
+       commit in T + 2 and T + 3, the second retiring the region that the
+       first installed.
+     - Both accepted. Both retired regions are FREE within 35 cycles of
+       their commit points.
+   * - Route decision 7
+     - A route select written for a profile and made current by a commit
+       with the spill flag alone, with keys of the profile in T - 1 and T. A
+       second staged select whose commit is refused.
+     - Keys from T route and keys before T do not. The refused commit
+       leaves the current select in force.
+   * - Cover point of the table taking a region that a profile's tree left
+     - A profile commits an empty last-pipeline descriptor with its select
+       enabled, which retires the tree's region. A route descriptor names
+       that region, and route commits follow until one is accepted.
+     - REGION_BUSY while the region drains, then accepted within 35 cycles
+       of the profile's commit point. Keys of the profile before its commit
+       point get its ACL results from the tree, and keys after it route.
+
 Cases
 ~~~~~
 
@@ -791,6 +1085,54 @@ These rules were settled while writing the network model.
 #. A write-back is dropped if an image row was written to its row in any
    cycle after the scrub read.
 
+The following route decisions were settled while adding the route commit to
+the models.
+
+#. A route commit is refused for the first reason that applies: a table
+   number out of range (BAD_TABLE), a table not armed (NOT_ARMED), a shadow
+   descriptor that names a region neither FREE nor the table's own current
+   region (REGION_BUSY), and a pending row of that region, an address
+   handshake of the evaluation cycle included (ROWS_PENDING). A route commit
+   has no route conflict check, because it changes no profile.
+#. The REGION_BUSY exemption compares only with the table's own current
+   region. The current region of every profile's tree is busy for a route
+   commit, including that of profile 0, which the route form's profile field
+   (zero) would name.
+#. A route commit whose descriptor names the table's current region keeps it
+   ACTIVE, retires nothing and needs no pending-row check. It still increments
+   the epoch and holds the control port.
+#. A route commit with an empty descriptor retires the table's region, and
+   keys of every profile that selects the table get a route miss from T on.
+#. The architectural select bit of a table flips at T. It picks the bank of a
+   route descriptor write and the current and shadow descriptors of the next
+   route commit. The root select bit flips at the end of T + D - 1, and the
+   root reads only it. The old region is RETIRING from T, so writes to it are
+   held, and DRAINING with the new epoch from T + D. A held write released in
+   the cycle of a route commit naming its region refuses the commit with
+   ROWS_PENDING, as for a profile commit.
+#. Profile and route commits share the epoch, the commit point and the
+   control port's hold, so no control write executes from T + 1 to
+   T + D - 1 after either, and commits of both kinds are at least D cycles
+   apart. A route descriptor write in T + 1 would be harmless, because the
+   architectural select bit has already flipped, but the hold is kept for
+   every write.
+#. A profile's route select and default next hop are made current at T + D
+   by its next accepted commit of any mask. A route commit never changes a
+   route select, and a refused commit leaves the select staged. A commit that
+   changes only the select must carry the spill flag or a tree, because a
+   zero mask with a clear spill flag is refused (BAD_MASK).
+#. The route conflict is checked after every other check, on the staged
+   route select and on the descriptor that the last pipeline would have after
+   the commit: the armed shadow descriptor when the mask names the last tree,
+   and the active one otherwise.
+#. A key of a profile whose current select enables the table for the key's
+   family holds the table's region, not the profile's, from its root sample
+   to its last read. The table's retired region drains under the same epoch
+   rule as a tree's.
+#. A region of the last pipeline is named by at most one committed
+   descriptor, a profile's or the table's. A region passes between a
+   profile's tree and the table only through FREE.
+
 Running
 -------
 
@@ -800,9 +1142,10 @@ Running
    * - Target
      - Action
    * - ``all`` (default)
-     - ``check`` and ``variants``, about seven minutes with four threads.
+     - ``check`` and ``variants``, about 30 minutes with four threads on a
+       busy machine, most of it spent compiling the 33 verifiers.
    * - ``check``
-     - The three models with the rules as decided.
+     - The five runs with the rules as decided.
    * - ``variants``
      - Each relaxed rule, expecting its counterexample.
    * - ``clean``

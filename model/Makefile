@@ -6,7 +6,16 @@ THREADS ?= 4
 TIMEOUT ?= 300
 RUMUR_FLAGS = --deadlock-detection stuck --colour off
 
-MODELS = commit_messages commit_pipeline mnt_pipeline
+MODELS = commit_messages commit_pipeline mnt_pipeline \
+  route_messages route_pipeline
+
+# each model is a file and the constants that it sets there
+commit_messages = commit_messages
+commit_pipeline = commit_pipeline
+mnt_pipeline = mnt_pipeline
+route_messages = commit_messages PROFILES 2 ACTIONS 1 SPILL_BANK false \
+  ROUTE true FLIGHT_DEPTH 1
+route_pipeline = commit_pipeline ACTIONS 1 SPILL_BANK false ROUTE true
 
 # each rule relaxed on its own must give its counterexample:
 # model, constant, relaxed value, expected error
@@ -28,7 +37,18 @@ VARIANTS = \
   network-discard-silent \
   network-bounds-registered \
   network-no-turn \
-  network-no-drop
+  network-no-drop \
+  route-messages-flip-at-commit \
+  route-messages-no-drain \
+  route-messages-no-pending \
+  route-messages-no-conflict \
+  route-pipeline-flip-at-commit \
+  route-pipeline-no-drain \
+  route-pipeline-no-pending \
+  route-pipeline-foreign-region \
+  route-pipeline-no-conflict \
+  route-pipeline-conflict-before \
+  route-pipeline-conflict-live
 
 messages-no-hold = commit_messages HOLD_CONTROL false \
   write refused to a region that is not committed
@@ -64,6 +84,28 @@ network-no-turn = mnt_pipeline SCRUB_TURN false \
   scrub entry passed over after its turn
 network-no-drop = mnt_pipeline WRITE_BACK_DROP false \
   scrub write-back overwrites a newer image row
+route-messages-flip-at-commit = route_messages ROUTE_FLIP_AT_ROOT false \
+  key sees a version other than the one current at its acceptance
+route-messages-no-drain = route_messages ROUTE_DRAIN false \
+  row lands in a region that a key holds
+route-messages-no-pending = route_messages ROUTE_PENDING_CHECK false \
+  row lands in a region that is not free
+route-messages-no-conflict = route_messages ROUTE_CONFLICT_CHECK false \
+  route select enabled beside a tree in the last pipeline
+route-pipeline-flip-at-commit = route_pipeline ROUTE_FLIP_AT_ROOT false \
+  key sees a version other than the one current at its acceptance
+route-pipeline-no-drain = route_pipeline ROUTE_DRAIN false \
+  row lands in a region that a key holds
+route-pipeline-no-pending = route_pipeline ROUTE_PENDING_CHECK false \
+  row lands in a region that is not free
+route-pipeline-foreign-region = route_pipeline ROUTE_OWN_REGION false \
+  region named by two committed descriptors
+route-pipeline-no-conflict = route_pipeline ROUTE_CONFLICT_CHECK false \
+  route select enabled beside a tree in the last pipeline
+route-pipeline-conflict-before = route_pipeline CONFLICT_AFTER_COMMIT false \
+  route select enabled beside a tree in the last pipeline
+route-pipeline-conflict-live = route_pipeline CONFLICT_STAGED false \
+  route select enabled beside a tree in the last pipeline
 
 .PHONY: all check variants tools clean $(MODELS) $(VARIANTS)
 
@@ -84,9 +126,23 @@ tools:
 $(MODEL_BUILD):
 	mkdir -p $@
 
+# copies a model file with constants set: target, model file, then pairs
+# of constant and value
+CONFIGURE = configure() { \
+    target=$$1; source=$$2.m; shift 2; \
+    cp $$source $(MODEL_BUILD)/$$target.m || return 1; \
+    while [ $$\# -ge 2 ]; do \
+      grep -q "^  $$1 : " $$source || \
+        { echo "FAIL $$target: $$1 not found in $$source"; return 1; }; \
+      sed -i "s/^\(  $$1 : \)[^;]*;/\1$$2;/" $(MODEL_BUILD)/$$target.m; \
+      shift 2; \
+    done; \
+  }; configure
+
 $(MODELS): tools | $(MODEL_BUILD)
+	@$(CONFIGURE) $@ $($@)
 	$(RUMUR) $(RUMUR_FLAGS) --threads $(THREADS) \
-	  --output $(MODEL_BUILD)/$@.c $@.m
+	  --output $(MODEL_BUILD)/$@.c $(MODEL_BUILD)/$@.m
 	$(CC) $(CFLAGS) -o $(MODEL_BUILD)/$@ $(MODEL_BUILD)/$@.c -lpthread
 	@start=$$(date +%s); \
 	  timeout $(TIMEOUT) $(MODEL_BUILD)/$@ > $(MODEL_BUILD)/$@.log 2>&1; \
@@ -103,13 +159,9 @@ $(MODELS): tools | $(MODEL_BUILD)
 	  echo "PASS $@: $$states, $$((end - start)) s"
 
 $(VARIANTS): tools | $(MODEL_BUILD)
-	@set -- $($@); model=$$1; constant=$$2; value=$$3; shift 3; \
+	@set -- $($@); constant=$$2; value=$$3; shift 3; \
 	  expected="$$*"; \
-	  sed "s/^\(  $$constant : \)[^;]*;/\1$$value;/" $$model.m \
-	    > $(MODEL_BUILD)/$@.m; \
-	  if cmp -s $$model.m $(MODEL_BUILD)/$@.m; then \
-	    echo "FAIL $@: $$constant not found in $$model.m"; exit 1; \
-	  fi; \
+	  $(CONFIGURE) $@ $($(firstword $($@))) $$constant $$value || exit 1; \
 	  $(RUMUR) $(RUMUR_FLAGS) --threads 1 \
 	    --output $(MODEL_BUILD)/$@.c $(MODEL_BUILD)/$@.m \
 	    || exit 1; \
