@@ -93,33 +93,39 @@ def _compile(rule):
     )
 
 
-def _matches(compiled, key, src, dst):
-    (
-        src_mask, src_value, dst_mask, dst_value,
-        src_port_lo, src_port_hi, dst_port_lo, dst_port_hi, length_lo, length_hi,
-        proto_mask, proto_value, vlan_mask, vlan_value, dscp_mask, dscp_value,
-        flags_mask, flags_value, ingress_mask, ingress_value,
-    ) = compiled
-    return (
-        src & src_mask == src_value
-        and dst & dst_mask == dst_value
-        and src_port_lo <= key.src_port <= src_port_hi
-        and dst_port_lo <= key.dst_port <= dst_port_hi
-        and length_lo <= key.frame_length <= length_hi
-        and key.protocol & proto_mask == proto_value
-        and key.vlan & vlan_mask == vlan_value
-        and key.dscp & dscp_mask == dscp_value
-        and key.tcp_flags & flags_mask == flags_value
-        and key.ingress_port & ingress_mask == ingress_value
-    )
-
-
 def _first_match(items, key):
     """First item of a winner-ordered search list whose rule matches ``key``."""
     src = key.src_mapped
     dst = key.dst_mapped
+    src_port = key.src_port
+    dst_port = key.dst_port
+    length = key.frame_length
+    protocol = key.protocol
+    vlan = key.vlan
+    dscp = key.dscp
+    flags = key.tcp_flags
+    ingress = key.ingress_port
+    # the match is written out in the loop, because a call per rule costs a third
+    # of the model's time
     for item in items:
-        if _matches(item[1], key, src, dst):
+        (
+            src_mask, src_value, dst_mask, dst_value,
+            src_port_lo, src_port_hi, dst_port_lo, dst_port_hi, length_lo, length_hi,
+            proto_mask, proto_value, vlan_mask, vlan_value, dscp_mask, dscp_value,
+            flags_mask, flags_value, ingress_mask, ingress_value,
+        ) = item[1]
+        if (
+            src & src_mask == src_value
+            and dst & dst_mask == dst_value
+            and src_port_lo <= src_port <= src_port_hi
+            and dst_port_lo <= dst_port <= dst_port_hi
+            and length_lo <= length <= length_hi
+            and protocol & proto_mask == proto_value
+            and vlan & vlan_mask == vlan_value
+            and dscp & dscp_mask == dscp_value
+            and flags & flags_mask == flags_value
+            and ingress & ingress_mask == ingress_value
+        ):
             return item
     return None
 
@@ -672,15 +678,18 @@ class RefModel:
                 next_hop=self.fail_next_hop(accept_cycle),
             )
         version = self.version(key.profile, accept_cycle)
-        route = self.route_search(key, accept_cycle)
+        table = version.route_select.table(key.ipv4)
+        route = None
+        if table is not None:
+            route = _first_match(self.route_version(table, accept_cycle).search, key)
         if route is None:
             routing = {"next_hop": version.default_next_hop}
         else:
-            routing = {"next_hop": route[1], "route_id": route[0].rule_id, "route_hit": 1}
-        best = self.search(key, accept_cycle)
+            routing = {"next_hop": route[3], "route_id": route[2].rule_id, "route_hit": 1}
+        best = _first_match(version.search, key)
         if best is None:
             return Result(tag=key.tag, action=version.default_action, **routing)
-        rule, action, is_spill = best
+        _, _, rule, action, is_spill = best
         return Result(
             tag=key.tag, rule_id=rule.rule_id, hit=1, spill_hit=int(is_spill), action=action, **routing
         )
