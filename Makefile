@@ -76,8 +76,9 @@ RUN_TESTS ?= $(TESTS)
 KNOWN_FAILURES ?= dv/known_failures.txt
 
 # the longest runs start first, so that none of them is left running alone at the end
-TEST_FIRST := top_full_capacity top_rewrite_full_rate top_scrub_under_load top_rewrite_target \
-	top_commit_after_b top_deep_walk top_inject_traffic top_network_reset top_retired_region_write
+TEST_FIRST := top_full_capacity top_rewrite_full_rate top_route_capacity_default top_scrub_under_load \
+	top_rewrite_target top_commit_after_b top_deep_walk model-py top_inject_traffic top_network_reset \
+	top_retired_region_write
 TEST_ORDER = $(filter $(TEST_FIRST),$(RUN_TESTS)) $(filter-out $(TEST_FIRST),$(RUN_TESTS))
 
 test: $(VENV_STAMP)
