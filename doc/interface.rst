@@ -959,7 +959,11 @@ spill flag leaves the spill bank untouched, and a commit with a zero tree mask
 changes only the spill bank, the default action, the route select and the
 default next hop. A successful route commit makes the table's region ACTIVE in
 the last pipeline and retires the table's previous region there, both at T,
-under the same rules. It changes no profile state and no spill entry.
+under the same rules. It changes no profile state and no spill entry. A route
+commit whose descriptor has its valid bit clear retires the table's region,
+and from T the keys of every profile that selects the table get the default
+next hop with ``route_hit`` clear. A refused commit of either form leaves every
+staged value staged.
 
 The control port executes no write after a ``COMMIT`` until two cycles after
 its B was first offered. Descriptor writes, spill loads, disarms,

@@ -41,9 +41,11 @@ PNR_PARAMS_leaf = $(call pnr_pass,LEAF_SIZE) \
 	DEPTH=$(shell expr 2 \* $(PNR_TREE_SHARE) / $(call pnr_value,LEAF_SIZE))
 PNR_DIE_leaf := 320
 
+# The key line taps with the route fields gave 19,131 pins, more than the pin
+# positions of a die at 40 %.
 PNR_TOP_spill := sk_spill
 PNR_PARAMS_spill = $(call pnr_pass,PROFILES SPILL)
-PNR_UTILIZATION_spill := 40
+PNR_UTILIZATION_spill := 30
 
 PNR_TOP_merge := sk_merge
 PNR_PARAMS_merge = $(call pnr_pass,TREES RULES)
