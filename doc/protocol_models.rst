@@ -896,8 +896,11 @@ drop and status timing against its own model of the slot in every cycle.
      - The commit refused with ROWS_PENDING.
 
 The route configurations' counterexamples and the route commit's decisions
-are driven at the top level by the cases below. They are not yet in the test
-suite. T is the commit point of the route commit, the cycle in which the B of
+are driven at the top level by the cases below, every one in
+``top_route_model_cases``, and the first three also in ``top_route_shared``,
+``top_route_last_region`` and ``top_route_commit_refusals``. Where the port
+cannot show the exact cycle (the first cycle in which a region reads FREE),
+the test bounds it by the held write's handshake. T is the commit point of the route commit, the cycle in which the B of
 its ``COMMIT`` write is first offered, and every key is checked against the
 reference model as well.
 
@@ -996,8 +999,9 @@ Cases
        the next version. Without the hold the descriptor write corrupts the
        version being installed, and the disarm is harmless only while D = 2.
    * - An image address for the just-retired region in T + 1
-     - Held, because the region is RETIRING. It is accepted in the first
-       cycle its region reads FREE, at T + 35 in the design at the latest.
+     - Held, because the region is RETIRING. It is checked again from the
+       first cycle its region reads FREE, at T + 35 at the latest, and its
+       handshake comes one cycle after that at the earliest.
    * - A second update to the same tree with two regions
      - The image write to the retired region is held until it drains and then
        accepted. A commit naming it before then is refused (REGION_BUSY), and
