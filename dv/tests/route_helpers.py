@@ -51,6 +51,19 @@ async def load_table(control, table, entries, region, bounds):
     return image, record
 
 
+def family_tables(seed, count, id_space, ipv4_table, ipv6_table):
+    """One IPv4 and one IPv6 forwarding table without a default route, route IDs
+    kept apart."""
+    return {
+        ipv4_table: rulegen.route_set(
+            seed, "ipv4", count, default_route=False, id_space=id_space, first_id=0
+        ),
+        ipv6_table: rulegen.route_set(
+            seed, "ipv6", count, default_route=False, id_space=id_space, first_id=count
+        ),
+    }
+
+
 def directed_routes(family, prefixes, first_id):
     """Route entries for (prefix, length, next hop) triples of one family's own form."""
     return [

@@ -3,6 +3,7 @@ from route_helpers import (
     MappedSearch,
     NextHopCheck,
     check_route_counters,
+    family_tables,
     full_rate,
     load_table,
     mapped_form,
@@ -66,14 +67,7 @@ class RouteBackpressure(SkBaseTest):
         assert trees >= 2, "the routed profile keeps its rule tree out of the last pipeline"
 
         # route tables
-        tables = {
-            IPV4_TABLE: rulegen.route_set(
-                self.seed, "ipv4", ROUTES, default_route=False, id_space=rules, first_id=0
-            ),
-            IPV6_TABLE: rulegen.route_set(
-                self.seed, "ipv6", ROUTES, default_route=False, id_space=rules, first_id=ROUTES
-            ),
-        }
+        tables = family_tables(self.seed, ROUTES, rules, IPV4_TABLE, IPV6_TABLE)
         for table, entries in tables.items():
             bounds = await route_region(control, table, table, SLOTS)
             await load_table(control, table, entries, table, bounds)

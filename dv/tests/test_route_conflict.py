@@ -1,5 +1,5 @@
 import pyuvm
-from route_helpers import check_route_counters, full_rate, load_table, route_region
+from route_helpers import check_route_counters, family_tables, full_rate, load_table, route_region
 from skmodel import regs, rulegen
 from skmodel.builder import build_profile, build_tree, partition
 from skmodel.fields import Descriptor, SpillEntry
@@ -59,14 +59,7 @@ class RouteConflict(SkBaseTest):
         self.free_entries = list(range(spill))
 
         # route tables in the last pipeline
-        tables = {
-            IPV4_TABLE: rulegen.route_set(
-                self.seed, "ipv4", ROUTES, default_route=False, id_space=rules, first_id=0
-            ),
-            IPV6_TABLE: rulegen.route_set(
-                self.seed, "ipv6", ROUTES, default_route=False, id_space=rules, first_id=ROUTES
-            ),
-        }
+        tables = family_tables(self.seed, ROUTES, rules, IPV4_TABLE, IPV6_TABLE)
         for table, entries in tables.items():
             region = TABLE_REGIONS[table]
             bounds = await route_region(control, region, region, SLOTS)
