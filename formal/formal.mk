@@ -1,7 +1,9 @@
 # formal proofs: a folder under formal/ with its own formal.mk adds its targets to
 # FORMAL_RUNS, and every .sby of the other folders is run here from its own folder
 
-FORMAL_TIMEOUT ?= 900
+# The reclaim proof takes about 450 s alone and ran past 900 s beside the
+# coverage builds and layout runs of a loaded machine.
+FORMAL_TIMEOUT ?= 1800
 FORMAL_THREADS ?= 1
 FORMAL_RUNS :=
 
