@@ -328,6 +328,14 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
      - Reset with a route commit and an image burst open, then a first
        access on every port, the route registers at reset, and next hop 0
        until the first commit.
+   * - ``top_route_model_cases``
+     - The route commit cases of the protocol models: a route descriptor
+       naming a profile's live region, every ROUTE_CONFLICT case and the ones
+       that pass, a route commit keeping its region and an empty one, route
+       commits while the old region drains and at its release, two route
+       commits back to back, a route select made current by a spill-only
+       commit, and a table taking the region that a profile's tree left
+       (2 trees).
    * - ``top_rewrite_full_rate``
      - Mixed IPv4 and IPv6 keys at seven in eight cycles while a tree image is
        written and committed, with no slot refused (8,192 rules).
@@ -715,8 +723,13 @@ the same top, files and parameters share one model. The tests named in
 ``dv/coverage_skip.txt`` are left out, each with its reason, so that the run
 fits CI's 30 minutes. They are the sweep points at 4,096 rules and more,
 ``top_rewrite_target`` and ``top_deep_walk``, whose models are the largest,
-``top_full_capacity`` and ``top_rewrite_full_rate``, whose runs are the
-longest, and every one of them still runs in ``make test``. The data of the
+``top_full_capacity``, ``top_rewrite_full_rate`` and
+``top_route_capacity_default``, whose runs are the longest, and eighteen
+tests that each need a Verilator model of their own and reach no line, branch
+or cover-point bin that the tests left in do not also reach. That last set was
+computed from the per-test coverage data of a full coverage run on
+2026-12-21, by removing tests while the union of the remaining tests' points
+stayed the same. Every one of these tests still runs in ``make test``. The data of the
 passing runs is merged with ``verilator_coverage`` and reported per unit (one
 file of ``rtl/``), overall, and overall without the exclusions by
 ``dv/scripts/coverage_report.py``, which also sums the exported cover points.
@@ -739,9 +752,10 @@ at elaboration and never run in simulation, and the code inside
 ```ifndef SYNTHESIS`` guards serves the assertions. Both are excluded.
 
 The figures below come from the ``make coverage`` of one ``.ci/run`` on a
-clean clone with eight jobs on 2026-12-20, over the 96 tests that
-``dv/coverage_skip.txt`` leaves in, on 56 models. The builds and runs took
-1,689 s. Every bin of every cover point was hit.
+clean clone with eight jobs on 2026-12-21, over the 95 tests that
+``dv/coverage_skip.txt`` leaves in, on 46 models. The builds and runs took
+1,783 s, beside a layout run. Every bin of every cover point was hit. The
+run before it, over 113 tests on 60 models, gave the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -752,15 +766,15 @@ clean clone with eight jobs on 2026-12-20, over the 96 tests that
      - Percent
      - Without exclusions
    * - Lines
-     - 1,953
-     - 1,954
-     - 99.9 %
-     - 97.3 %
+     - 2,077
+     - 2,078
+     - 99.95 %
+     - 97.9 %
    * - Branches
-     - 638
-     - 639
-     - 99.8 %
-     - 96.3 %
+     - 676
+     - 677
+     - 99.9 %
+     - 96.6 %
 
 Every unit reaches 100 % except at these points:
 
