@@ -752,10 +752,10 @@ at elaboration and never run in simulation, and the code inside
 ```ifndef SYNTHESIS`` guards serves the assertions. Both are excluded.
 
 The figures below come from the ``make coverage`` of one ``.ci/run`` on a
-clean clone with eight jobs on 2026-12-21, over the 95 tests that
+clean clone with eight jobs on 2026-12-21, over the 96 tests that
 ``dv/coverage_skip.txt`` leaves in, on 46 models. The builds and runs took
-1,783 s, beside a layout run. Every bin of every cover point was hit. The
-run before it, over 113 tests on 60 models, gave the same figures.
+1,476 s. Every bin of every cover point was hit. An earlier run over 113
+tests on 60 models gave the same figures.
 
 .. list-table::
    :header-rows: 1
