@@ -7,6 +7,7 @@ from deep_helpers import deep_tree, depth_census, threshold_keys
 from env import coverage
 from env.base_test import SkBaseTest, full_rate_faults
 from env.control import Control
+from lookup_checks import check_counters, check_identity
 
 RULE_SET = "gate-deep-0"
 PROFILE = 0
@@ -34,7 +35,7 @@ class GateLookup(SkBaseTest):
     async def body(self):
         control = Control(self.env)
         await self.wait_init()
-        await self.check_identity(control)
+        await check_identity(self, control)
         geometry = self.reference.geometry
         spill_size = self.parameters["SPILL"]
 
@@ -90,7 +91,7 @@ class GateLookup(SkBaseTest):
         # seven keys in every eight cycles
         faults = full_rate_faults(cycles, cycles[0], cycles[-1])
         assert not faults, f"{len(faults)} windows without seven keys, first at {faults[0]}"
-        await self.check_counters(control, keys)
+        await check_counters(self, control, keys)
         assert self.dut.irq.value == 0, "interrupt raised with INT_ENABLE clear"
 
         # both spill entries won at least once, each over its own level
@@ -109,30 +110,3 @@ class GateLookup(SkBaseTest):
         coverage.require_bins("sk.result.kind", ["hit", "miss", "spill_hit", "err_bad_key"], start)
         coverage.require_bins("sk.result.latency", ["exact"], start)
         coverage.require_bins("sk.corner", ["split_threshold", "port_0", "port_65535"], start)
-
-    async def check_identity(self, control):
-        geometry = self.reference.geometry
-        assert await control.read(regs.ID) == regs.ID_VALUE
-        config0 = await control.read(regs.CONFIG0)
-        assert (
-            config0 == geometry.config0()
-        ), f"CONFIG0 {config0:#x}, expected {geometry.config0():#x}"
-        config1 = await control.read(regs.CONFIG1)
-        assert (
-            config1 == geometry.config1()
-        ), f"CONFIG1 {config1:#x}, expected {geometry.config1():#x}"
-
-    async def check_counters(self, control, keys):
-        kinds = self.env.scoreboard.kinds
-        wanted = {
-            regs.COUNT_KEYS: len(keys),
-            regs.COUNT_RESULTS: kinds["results"],
-            regs.COUNT_HITS: kinds["hit"],
-            regs.COUNT_SPILL_HITS: kinds["spill_hit"],
-            regs.COUNT_MISSES: kinds["miss"],
-            regs.COUNT_UNCORRECTABLE: kinds["uncorrectable"],
-            regs.COUNT_BAD_KEYS: kinds["bad_key"],
-        }
-        for index, value in wanted.items():
-            actual = await control.counter(index)
-            assert actual == value, f"COUNTER[{index}] is {actual}, expected {value}"

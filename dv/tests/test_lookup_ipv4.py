@@ -5,6 +5,7 @@ from skmodel.fields import VERDICT_PERMIT, Action
 from env import coverage
 from env.base_test import SkBaseTest, full_rate_faults
 from env.control import Control
+from lookup_checks import check_counters, check_identity
 
 RULE_SET = "acl-medium-1"
 TREE_KEYS = 1200
@@ -19,7 +20,7 @@ class LookupIpv4(SkBaseTest):
     async def body(self):
         control = Control(self.env)
         await self.wait_init()
-        await self.check_identity(control)
+        await check_identity(self, control)
 
         # tree image and commit
         geometry = self.reference.geometry
@@ -52,7 +53,7 @@ class LookupIpv4(SkBaseTest):
         # seven keys in every eight cycles
         faults = full_rate_faults(cycles, cycles[0], cycles[-1])
         assert not faults, f"{len(faults)} windows without seven keys, first at {faults[0]}"
-        await self.check_counters(control, keys)
+        await check_counters(self, control, keys)
         assert self.dut.irq.value == 0, "interrupt raised with INT_ENABLE clear"
 
         start = self.coverage_start
@@ -61,30 +62,3 @@ class LookupIpv4(SkBaseTest):
         coverage.require_bins("sk.result.kind", ["hit", "miss", "err_bad_key"], start)
         coverage.require_bins("sk.result.latency", ["exact"], start)
         coverage.require_bins("sk.corner", ["full_wildcard", "split_threshold", "port_0"], start)
-
-    async def check_identity(self, control):
-        geometry = self.reference.geometry
-        assert await control.read(regs.ID) == regs.ID_VALUE
-        config0 = await control.read(regs.CONFIG0)
-        assert (
-            config0 == geometry.config0()
-        ), f"CONFIG0 {config0:#x}, expected {geometry.config0():#x}"
-        config1 = await control.read(regs.CONFIG1)
-        assert (
-            config1 == geometry.config1()
-        ), f"CONFIG1 {config1:#x}, expected {geometry.config1():#x}"
-
-    async def check_counters(self, control, keys):
-        kinds = self.env.scoreboard.kinds
-        wanted = {
-            regs.COUNT_KEYS: len(keys),
-            regs.COUNT_RESULTS: kinds["results"],
-            regs.COUNT_HITS: kinds["hit"],
-            regs.COUNT_SPILL_HITS: kinds["spill_hit"],
-            regs.COUNT_MISSES: kinds["miss"],
-            regs.COUNT_UNCORRECTABLE: kinds["uncorrectable"],
-            regs.COUNT_BAD_KEYS: kinds["bad_key"],
-        }
-        for index, value in wanted.items():
-            actual = await control.counter(index)
-            assert actual == value, f"COUNTER[{index}] is {actual}, expected {value}"
