@@ -5,15 +5,11 @@ from skmodel.fields import TARGET_CUT0
 from skmodel.refmodel import LATENCY
 from route_update_helpers import switching
 from update_helpers import (
-    DRAIN_FIRST,
-    DRAIN_LAST,
     HELD_WINDOW,
-    RELEASE_SLACK,
     Pool,
     check_commit_ack,
     check_every_latency,
-    first_offer,
-    keys_in_flight,
+    check_retired_write,
 )
 
 from env import coverage
@@ -85,23 +81,7 @@ class RouteLastRegion(SkBaseTest):
             image = await control.load_route_table(sets[index], target, bounds[target])
             first = self.env.image.bursts[count]
             if point is not None:
-                offered = first_offer(first) - point
-                taken = first.aw_cycle - point
-                waits.append((offered, taken))
-                self.logger.info(
-                    f"update {index}: first burst offered at T{offered:+d}, taken at T{taken:+d}"
-                )
-                assert (
-                    taken >= DRAIN_FIRST
-                ), f"update {index}: write to the retired region taken at T{taken:+d}"
-                if offered < HELD_WINDOW and keys_in_flight(self.env.scoreboard, point):
-                    assert (
-                        first.aw_wait > 0
-                    ), f"update {index}: write offered at T{offered:+d} taken at once"
-                    coverage.sample_image_held("held")
-                assert (
-                    taken <= DRAIN_LAST + RELEASE_SLACK
-                ), f"update {index}: held write taken at T{taken:+d}, after the drain window"
+                waits.append(check_retired_write(self, first, point, index))
 
             # the live table and the rule tree refuse writes
             for region in (active, TREE_REGION):

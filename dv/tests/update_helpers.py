@@ -16,6 +16,7 @@ from skmodel.refmodel import LATENCY
 
 import cocotb
 
+from env import coverage
 from env.axi_agents import OKAY
 from env.clocking import cycle_now, wait_cycles
 
@@ -91,6 +92,23 @@ def keys_in_flight(scoreboard, point):
 
 def first_offer(burst):
     return burst.aw_cycle - burst.aw_wait
+
+
+def check_retired_write(test, burst, point, index):
+    """Checks the first burst to a region retired at commit point ``point``: taken
+    within the drain window, and held when keys that read the region were in flight.
+    Returns its offer and handshake cycles relative to the point."""
+    offered = first_offer(burst) - point
+    taken = burst.aw_cycle - point
+    test.logger.info(f"update {index}: first burst offered at T{offered:+d}, taken at T{taken:+d}")
+    assert taken >= DRAIN_FIRST, f"update {index}: write to the region retired at T taken at T{taken:+d}"
+    if offered < HELD_WINDOW and keys_in_flight(test.env.scoreboard, point):
+        assert burst.aw_wait > 0, f"update {index}: write offered at T{offered:+d} taken at once"
+        coverage.sample_image_held("held")
+    assert (
+        taken <= DRAIN_LAST + RELEASE_SLACK
+    ), f"update {index}: held write taken at T{taken:+d}, after the drain window"
+    return offered, taken
 
 
 async def write_bursts(env, writes, outstanding=1):
