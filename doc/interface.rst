@@ -7,8 +7,8 @@ policy profile and returns, on its result port, the
 matching rule with the lowest priority value together with its action. Beside
 it, on the result sideband, every key gets a route result: the best entry of
 the route table that its profile selects for the key's address family, and
-that entry's next hop. Every
-result leaves exactly L = 38 cycles after its key was accepted, unless the
+that entry's next hop, and a metered result gets its meter's color. Every
+result leaves exactly L = 40 cycles after its key was accepted, unless the
 result port applies back-pressure. Rule sets are written through the image port
 into shadow regions and made current by commits on the control port, without
 stopping lookups.
@@ -117,8 +117,8 @@ AXI4-Stream protocol specifications.
      - out, in, out, out, out
      - 1, 1, 64 x ``LANES``, 64 x ``LANES``, 8 x ``LANES``
      - Result stream master. One result beat per key beat, in key order.
-       ``o_res_tuser`` carries the route result of the key in the same lane
-       of the same beat.
+       ``o_res_tuser`` carries the route result and the meter result of the
+       key in the same lane of the same beat.
    * - ``i_img_aw*``, ``i_img_w*``, ``o_img_b*`` and ready/valid
      - slave
      - data 128, address 40, ID 4
@@ -274,7 +274,13 @@ reads as ``0x00000003``.
    * - 31
      - ``route_hit``
      - A route entry matched.
-   * - 63:32
+   * - 32
+     - ``metered``
+     - The result was metered (see `Meters`_).
+   * - 34:33
+     - ``color``
+     - Meter color, 0 green, 1 yellow, 2 red. Zero when ``metered`` is clear.
+   * - 63:35
      - reserved
      - Zero.
 
@@ -1219,8 +1225,7 @@ ARREADY is low while two are waiting for their R handshake.
      - ``COUNTER[n]``
      - RO
      - 0
-     - 32-bit wrapping event counters, listed below, for n from 0 to 12.
-       Offsets 0x0234 to 0x023C are unmapped.
+     - 32-bit wrapping event counters, listed below, for n from 0 to 15.
    * - 0x0300
      - ``SCRUB_CONTROL``
      - RW
@@ -1242,7 +1247,9 @@ ARREADY is low while two are waiting for their R handshake.
        Scrub write-backs never take an injection. [31] clears when the
        image row is sent to the memory. A position beyond the stored row flips nothing, and equal
        positions flip one bit. The flip is made only in the lane's copy of
-       the memory. With ``LANES = 1`` [20] reads as zero and is ignored.
+       the memory. With ``LANES = 1`` [20] reads as zero and is ignored. A
+       meter memory ID arms the injection for the next meter write or reset
+       command instead (see `Meter errors and sweep`_).
    * - 0x0314
      - ``INJECT_POS``
      - RW
@@ -1315,6 +1322,11 @@ ARREADY is low while two are waiting for their R handshake.
      - [15:0] staged default next hop of profile p, made current by the next
        successful commit of p. Bits 31:16 read as zero. SLVERR for
        ``p >= PROFILES``.
+   * - 0x0700 to 0x09F8
+     - Meter registers
+     -
+     -
+     - Listed in `Meter registers`_.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1325,7 +1337,7 @@ ARREADY is low while two are waiting for their R handshake.
      - Keys accepted, one for each lane that is not empty.
    * - 1
      - Results produced, one for each lane of a result beat that holds a
-       result. Counters 1 to 6 count a result when it is written
+       result. Counters 1 to 6 and 11 to 15 count a result when it is written
        into the result queue, so under back-pressure they run ahead of the
        result port by the results still queued.
    * - 2
@@ -1352,6 +1364,12 @@ ARREADY is low while two are waiting for their R handshake.
    * - 12
      - Results without ``route_hit`` and without an error flag, including
        the results of keys whose profile does not route.
+   * - 13
+     - Metered results that are green.
+   * - 14
+     - Metered results that are yellow.
+   * - 15
+     - Metered results that are red, dropped or not.
 
 A ``FAIL_ACTION`` or ``FAIL_NEXT_HOP`` write takes effect for every key
 accepted in or after the cycle in which its B is first offered. A
@@ -1363,7 +1381,8 @@ Memory IDs
 
 The memories of pipeline ``p`` have IDs ``16 p + m``: ``m`` is 0 for cut 0,
 1 for cut 1, 2 to 7 for split 0 to 5 and 8 plus the column for the leaf
-columns. The action memory has ID 0x40.
+columns. The action memory has ID 0x40, and meter bank b has ID 0x48 + b
+(see `Meter errors and sweep`_).
 
 ECC errors and scrubbing
 ------------------------
@@ -1493,6 +1512,298 @@ control port. Its B, and every later write, wait until the earlier snapshot is
 held. The command then starts and its B is offered in the next cycle, so
 commands execute in order and none is lost.
 
+Meters
+------
+
+Every rule ID has a two-rate three-color meter with the color-blind semantics
+of the two-rate three-color marker (RFC 2698): a peak bucket and a committed
+bucket, each with its own rate and burst size. A result is metered when it has
+``hit``, carries no error flag, and the winning rule's action has a nonzero
+``rate_class`` n. It is then metered by the meter of its rule under meter
+profile n (1 to 15), and ``o_res_tuser`` gives its color. A miss, a bad key,
+every fail result and a hit of class 0 are not metered and leave every meter
+unchanged, with the one exception given under `Meter errors and sweep`_. The
+meter of rule ID ``r`` is row ``r mod RULES`` of the meter memory.
+
+Meter arithmetic
+~~~~~~~~~~~~~~~~
+
+All meter quantities are integers. Byte counts are taken modulo 2^W with
+W = 32, and a rate is a fixed-point number of bytes per cycle with F = 24
+fraction bits.
+
+Each profile k keeps two virtual clocks, the peak clock and the committed
+clock. Each clock is an accumulator ``A`` of W + F = 56 bits, and its value in
+bytes is ``V = A >> 24`` (the upper 32 bits). Accumulators are defined per
+acceptance cycle. They are zero in the first cycle after reset, and
+
+``A(t + 1) = (A(t) + R(t)) mod 2^56``
+
+where ``R(t)`` is the rate in force for keys accepted in cycle t (see
+`Meter profiles`_). A key accepted in cycle t uses ``V^P_k(t)`` and
+``V^C_k(t)``. The two keys of a beat use the same values.
+
+A meter row holds the class that last wrote it (4 bits) and two finish values
+in bytes, the peak finish ``T^P`` and the committed finish ``T^C`` (32 bits
+each). For two W-bit values x and y, ``x <= y`` modulo 2^W means
+``((y - x) mod 2^W) < 2^31``.
+
+A metered key of class k with frame length n (its ``frame_length``) is
+applied to its row as follows, with V, B and the result of each step taken
+modulo 2^W:
+
+#. If the row's class is not k, the row is first taken as class k with
+   ``T^P = V^P_k(t)`` and ``T^C = V^C_k(t)``, which is a full row.
+#. For each bucket, with its finish T, clock V and burst B: the bucket passes
+   when ``n <= B`` if ``T <= V``, and when ``T <= V + B - n`` otherwise. A
+   passing bucket's new finish is ``V + n`` if ``T <= V`` and ``T + n``
+   otherwise.
+#. If the peak bucket does not pass, the color is red and neither finish
+   changes. Otherwise, if the committed bucket passes, the color is green and
+   both finish values take their new values. Otherwise the color is yellow
+   and only ``T^P`` takes its new value.
+#. The row is written with class k and the finish values of step 3, whatever
+   the color.
+
+Note that a frame longer than its burst never passes, and that a row of class
+0 with zero finish values (a full row) is full for every class. A rate change
+alters only the future advance of its clocks, so a bucket keeps its debt
+across a ``METER_APPLY``.
+
+The host sets a rate from a rate in bits per second, ``bps``, and the core
+clock frequency ``f`` in hertz, as
+``RATE = round(bps * 2^24 / (8 f))``. At 425 MHz, 1 Mb/s is ``RATE = 4,934``
+(0.0097 % low) and 400 Gb/s is ``RATE = 1,973,790,118``. The largest rate is
+``2^31 - 1``, just under 128 bytes per cycle (435 Gb/s at 425 MHz), and every
+rate of 1 Mb/s or more is set within 0.011 %. A burst is a byte count from 0
+to ``2^25 - 1`` (32 MiB), so 16 MiB bursts are reached.
+
+A live row stays within half the modulus, so the modulo compares above always
+take the right branch. A bucket leads its clock by at most its burst, below
+2^25. The meter sweep (below) rewrites as full every row that lags either of
+its class's clocks by more than ``2^30``, and it visits every row within
+``16 RULES`` cycles plus one cycle for each repair in between, at any load. At
+the largest rate a clock advances by less than ``2^26`` bytes in ``16 x 32,768``
+cycles, so no row lags by more than ``2^30 + 2^26 + 2^25`` before it is
+rewritten, well below 2^31. A sweep that is disabled (``METER_CONTROL``) for
+more than ``2^30 / 128 = 8,388,608`` cycles can let a lagging row read as
+leading, so the sweep is meant to be disabled only for tests.
+
+Meter results
+~~~~~~~~~~~~~
+
+``o_res_tuser`` bits 34:32 carry the meter result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 32
+     - ``metered``
+     - The result was metered.
+   * - 34:33
+     - ``color``
+     - 0 green, 1 yellow, 2 red. Zero when ``metered`` is clear.
+
+An unmetered result has both fields zero. The color changes nothing in
+``o_res_tdata`` except through red drop: when the profile's ``red_drop`` bit
+(in force for the key's acceptance cycle) is set, a red result has verdict 0
+(drop) and keeps the rest of the rule's action, its rule ID and its flags.
+Counters 13, 14 and 15 count green, yellow and red results, a red result
+whether or not it was dropped. A red-dropped result still has ``hit`` and is
+counted by the statistics.
+
+Keys are applied to their meters in key order: by acceptance cycle, and
+within a beat lane 0 before lane 1. When both keys of a beat are metered by
+the same meter, lane 1 is applied to the row that lane 0 left.
+
+Meter profiles
+~~~~~~~~~~~~~~
+
+Profiles 1 to 15 each have staged settings in the control registers: the peak
+and committed rates, the peak and committed bursts, and ``red_drop``. A write
+changes only the staged value. A ``METER_APPLY`` write makes the staged
+settings of every profile current for every key accepted in or after the cycle
+in which its B is first offered, and the rates then in force enter the clocks
+from that cycle on as given above. The B of a ``METER_APPLY`` is offered no
+earlier than 40 cycles after the B of the previous one, and within 48 cycles
+of its write handshake. All settings reset to zero, so a meter of a profile
+that was never applied passes only frames of length 0 (green) and colors every
+other frame red.
+
+A read of ``METER_PEAK_CLOCK[k]`` or ``METER_COMMIT_CLOCK[k]`` whose address
+handshake is in cycle h returns ``V_k(h - 36)``, the upper 32 bits of the
+accumulator, or zero for a cycle before reset ended.
+
+Meter commands
+~~~~~~~~~~~~~~
+
+``METER_CMD`` reads, writes or resets the meter of one rule ID. It is executed
+as one update in that meter's order, between two keys, at the pipeline's meter
+stage. If its B is first offered in cycle b, it is ordered after every key
+accepted in or before cycle b - 41 and before every key accepted in or after
+cycle b - 39. No key accepted in cycle b - 40 is metered on any meter.
+
+* Read (op 0) loads ``METER_CLASS``, ``METER_PEAK_FINISH`` and
+  ``METER_COMMIT_FINISH`` with the row as every update before it left it.
+* Write (op 1) writes the row from those three registers.
+* Reset (op 2) writes a full row (class 0, both finish values 0).
+
+A command takes its row as a key does (see `Meter errors and sweep`_). Only
+a read command reports the errors of its read, as a sweep step does, and a
+command's place in the forwarding window is that of a key accepted in cycle
+b - 40.
+
+A ``METER_CMD`` holds the control port: its B, and every later write, wait
+until it has executed, which at full load takes at most 64 cycles. A command
+written before ``STATUS.INIT_DONE`` waits for the end of the initialization.
+SLVERR and no effect for a rule ID not below ``RULES`` or op 3. A read whose
+row is uncorrectable rewrites it full, returns the full row, is logged as
+found by the scrubber and responds SLVERR.
+
+Meter errors and sweep
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank row is stored as an extended Hamming codeword as in
+`SECDED protection`_. Its data bits are the class in 3:0, ``T^P`` in 35:4,
+``T^C`` in 67:36 and, with ``LANES = 2``, the tag in bit 68, so the codeword is
+76 bits with one lane and 77 with two. With ``LANES = 1`` there is one bank,
+memory ID 0x48. With ``LANES = 2`` there are four banks, bank ``b = 2 w + r``
+with memory ID ``0x48 + b``, written by writer lane ``w`` and read by reader
+lane ``r``. An error report names the bank's memory ID, the lane ``r`` and the
+rule's row.
+
+A key reads its meter row from the memory unless an update of the same meter
+is still in flight, in which case it takes that update's row and the outcome
+of its own read is ignored. An update is in flight for the keys accepted up to
+``METER_WINDOW`` = 5 cycles after it (a metered key, a command, a sweep step
+that writes, or a repair), and a lane-1 key takes lane 0's row when both keys
+of its beat are metered by the same meter. A key in lane r that reads the
+memory decodes the rows of banks ``(0, r)`` and ``(1, r)``. Only a metered key
+that reads the memory reports its errors, each bank its own report:
+
+* A corrected error counts in counter 7 and ``CORR_LAST`` like a key read of
+  any other memory, and queues no repair. The corrected row is used.
+* An uncorrectable error in any row that the key decodes gives the key the
+  fail action with ``err_uncorrectable`` set, not metered, and the fail next
+  hop without a route hit. The meter row becomes full (class 0, both finish
+  values 0) from that update on. This is the one case in which a fail result
+  changes its meter. The error is pushed into ``UE_LOG`` ([30] clear) and sets
+  ``INT_STATUS.UNCORRECTABLE``.
+
+A metered key in lane w writes the banks of writer w, except lane 0 when
+lane 1 of its beat is metered by the same meter. With ``LANES = 2`` a key that
+found an uncorrectable error also queues a repair, which writes the full row
+to all four banks within 16 cycles. If a repair is already queued, no repair
+is queued and the row keeps its faulty banks, so a later key may fail on it
+again.
+
+The meter sweep runs while ``METER_CONTROL.SWEEP`` is set (the reset value).
+It visits one row at a time, in ascending order, in cycles in which no key is
+read from the meter memory, with a waiting command taking every second such
+cycle. A sweep step reads every bank of its row. If an update of the row is in
+flight, it does nothing. Otherwise a corrected bank is counted as above and
+the corrected row is written to every bank, an uncorrectable bank is logged
+with [30] set and the full row is written to every bank, and a row of class k
+(not 0) that lags either clock of profile k by more than ``2^30`` (that is,
+``((V - T) mod 2^32)`` above ``2^30`` and below ``2^31``) is written full.
+``METER_SWEEP`` counts completed passes. The sweep never changes a color: a
+row that it writes full was full already, or was corrupt.
+
+Error reports of the meter banks enter the arbitration of `ECC errors and
+scrubbing`_ like those of any other memory, by memory ID, and a report lost
+there counts in counter 10. Writing ``INJECT`` with a meter memory ID arms an
+injection into that bank, which flips the bits of ``INJECT_POS`` in that
+bank's row written by the next meter write or reset command, and [31] clears
+when that command executes. [20] is ignored for meter IDs.
+
+Meter registers
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0700
+     - ``METER_CMD``
+     - WO
+     -
+     - [14:0] rule ID, [17:16] op (0 read, 1 write, 2 reset).
+   * - 0x0704
+     - ``METER_CLASS``
+     - RW
+     - 0
+     - [3:0] row class for a write command, or as read by a read command.
+   * - 0x0708
+     - ``METER_PEAK_FINISH``
+     - RW
+     - 0
+     - ``T^P`` for a write command, or as read.
+   * - 0x070C
+     - ``METER_COMMIT_FINISH``
+     - RW
+     - 0
+     - ``T^C`` for a write command, or as read.
+   * - 0x0710
+     - ``METER_APPLY``
+     - WO
+     -
+     - Any data. Makes the staged profiles current (see `Meter profiles`_).
+   * - 0x0714
+     - ``METER_CONTROL``
+     - RW
+     - 0x00000001
+     - [0] ``SWEEP``, the meter sweep runs.
+   * - 0x0718
+     - ``METER_SWEEP``
+     - RO
+     - 0
+     - Completed sweep passes (wrapping).
+   * - 0x0800 + 32k
+     - ``METER_PEAK_RATE[k]``
+     - RW
+     - 0
+     - [30:0] staged peak rate of profile k, for k from 1 to 15.
+   * - 0x0804 + 32k
+     - ``METER_COMMIT_RATE[k]``
+     - RW
+     - 0
+     - [30:0] staged committed rate.
+   * - 0x0808 + 32k
+     - ``METER_PEAK_BURST[k]``
+     - RW
+     - 0
+     - [24:0] staged peak burst in bytes.
+   * - 0x080C + 32k
+     - ``METER_COMMIT_BURST[k]``
+     - RW
+     - 0
+     - [24:0] staged committed burst in bytes.
+   * - 0x0810 + 32k
+     - ``METER_PROFILE_CONTROL[k]``
+     - RW
+     - 0
+     - [0] staged ``red_drop``.
+   * - 0x0814 + 32k
+     - ``METER_PEAK_CLOCK[k]``
+     - RO
+     - 0
+     - Current peak clock in bytes.
+   * - 0x0818 + 32k
+     - ``METER_COMMIT_CLOCK[k]``
+     - RO
+     - 0
+     - Current committed clock in bytes.
+
+Unused bits of the staged registers read as zero. Offsets 0x0800 to 0x081F
+(profile 0) and 0x081C + 32k are unmapped.
+
 Timing
 ------
 
@@ -1502,17 +1813,25 @@ Admission
 A free-running slot counter counts 0 to 7 from reset. No beat is accepted in
 slot 7, so at most seven beats are accepted in any eight consecutive cycles. A
 beat is accepted only when the number of accepted beats whose result beats have
-not yet been taken from the result port is at most L - 2 = 36 before it. A
+not yet been taken from the result port is at most L - 2 = 38 before it. A
 beat whose lanes are all empty is not counted. ``o_key_tready`` is low during
 reset and until ``STATUS.INIT_DONE`` is set.
 
 Latency
 ~~~~~~~
 
-L is 38 cycles for every value of ``LANES``. A beat accepted in cycle ``a``
-has its result beat offered on the result port in cycle ``a + 38`` if every
-result beat ahead of it has been taken by then. If the result port was ready in every cycle from ``a`` to ``a + 38``, the
-result is taken in cycle ``a + 38``. Back-pressure on the result port stops
+The meters take three stages after the action read, so L is 40. A key accepted
+in cycle ``a`` reads its action word and meter row in cycles ``a + 34`` to
+``a + 36``, is given its profile's clocks and bursts in ``a + 37``, is applied
+to its meter in ``a + 38``, and is written into the result queue in
+``a + 39``. Its meter row is written back in ``a + 40``, which sets the
+forwarding window of ``METER_WINDOW`` = 5 cycles.
+
+L is 40 cycles for every value of ``LANES``. A beat accepted in cycle ``a``
+has its result beat offered on the result port in cycle ``a + 40`` if every
+result beat ahead of it has been taken by then. If the result port was ready
+in every cycle from ``a`` to ``a + 40``, the result is taken in cycle
+``a + 40``. Back-pressure on the result port stops
 admission through the limit above and never changes the result itself.
 
 Commits, descriptor writes and fail action
@@ -1602,6 +1921,31 @@ Concurrent requests
    * - A write of 1 to an ``INT_STATUS`` bit and an event that sets the same
        bit, in the cycle of the write's address handshake
      - The bit stays set.
+   * - A key and a ``METER_CMD`` on the same meter
+     - Ordered by the command's B as in `Meter commands`_. A key accepted in
+       or before cycle b - 41 is applied before the command, one accepted in
+       or after b - 39 after it.
+   * - A key and a ``METER_APPLY``, in any cycle
+     - A key accepted in or after the cycle in which the apply's B is first
+       offered uses the new settings and clock rates, an earlier key the old.
+   * - Two ``METER_APPLY`` writes back to back
+     - The second's B waits until at least 40 cycles after the first's B. Each
+       applies at its own B.
+   * - A key and the meter sweep on the same meter
+     - The order is free and never changes a color. A sweep step whose row
+       has an update in flight writes nothing.
+   * - A commit that changes a rule's ``rate_class`` and keys on that rule
+     - Each key uses the class of the version current at its acceptance. The
+       first key of the new class finds the row full (step 1 of `Meter
+       arithmetic`_), also when it follows a key of the old class, a sweep
+       step or a reset command on that row in any cycle.
+   * - Both keys of a beat metered by one meter
+     - Lane 0 is applied first and lane 1 to the row that lane 0 left. If
+       only one of them is metered, only that one is applied.
+   * - An uncorrectable meter read and keys on the same meter within
+       ``METER_WINDOW`` cycles after it
+     - Only the first key fails and is logged. The later keys take the full
+       row by forwarding and are metered on it.
 
 Reset
 -----
@@ -1616,7 +1960,9 @@ clears every route descriptor and route select, and returns every register to
 its reset value.
 
 After reset the block writes every row of every memory with zero (valid check
-bits, no valid leaf slot) and clears every statistics counter. This
+bits, no valid leaf slot), clears every statistics counter and writes every
+meter row of every bank full (class 0, both finish values 0). The meter
+clocks and every meter setting are zero. This
 initialization takes one cycle per row of the deepest memory. The key port and
 the image port accept nothing until it ends, which is shown by
 ``STATUS.INIT_DONE``. The control port takes a write or a read presented in

@@ -25,7 +25,7 @@ package sk_pkg;
   localparam int LANE_W = 1;
 
   // pipeline timing, in cycles after the key handshake
-  localparam int LATENCY = 38;
+  localparam int LATENCY = 40;
   localparam int ROOT_DELAY = 2;
   localparam int STAGE_NORM = 1;
   localparam int STAGE_ROOT = 2;
@@ -40,9 +40,12 @@ package sk_pkg;
   localparam int SPILL_STAGES_PER_LEVEL = 2;
   localparam int STAGE_MERGE = 32;
   localparam int STAGE_ACTION = 34;
-  localparam int STAGE_RESULT = 37;
+  localparam int STAGE_SELECT = 36;
+  localparam int STAGE_METER_BOUNDS = 37;
+  localparam int STAGE_METER_LOOP = 38;
+  localparam int STAGE_RESULT = 39;
   localparam int STAGE_LAST_READ = STAGE_ACTION;
-  localparam int RESULT_FIFO_DEPTH = 40;
+  localparam int RESULT_FIFO_DEPTH = LATENCY + 2;
   localparam int CREDIT_LIMIT = LATENCY - 2;
   localparam int ADMIT_SLOTS = 8;
   localparam int SLOT_W = 3;
@@ -104,6 +107,107 @@ package sk_pkg;
   } route_result_t;
 
   localparam int ROUTE_RES_W = $bits(route_result_t);
+
+  // meters: finish values and clocks in bytes modulo 2**METER_W, rates in
+  // bytes per cycle with METER_FRAC_W fraction bits
+  localparam int RATE_CLASS_W = 4;
+  localparam int METER_PROFILES = 1 << RATE_CLASS_W;
+  localparam int METER_W = 32;
+  localparam int METER_FRAC_W = 24;
+  localparam int METER_RATE_W = 31;
+  localparam int METER_BURST_W = 25;
+  localparam int METER_ACC_W = METER_W + METER_FRAC_W;
+  localparam int FRAME_W = 16;
+  localparam int METER_REBASE_LAG = 1 << (METER_W - 2);
+  localparam int METER_WINDOW = STAGE_RESULT + 1 - (STAGE_ACTION + 1);
+  localparam logic [MEM_ID_W-1:0] MEM_ID_METER = 7'h48;
+
+  typedef enum logic [1:0] {
+    COLOR_GREEN  = 2'd0,
+    COLOR_YELLOW = 2'd1,
+    COLOR_RED    = 2'd2
+  } color_e;
+
+  // TUSER bits 34:32
+  typedef struct packed {
+    color_e color;
+    logic   metered;
+  } meter_result_t;
+
+  localparam int METER_RES_W = $bits(meter_result_t);
+
+  // one meter, as the host reads and writes it; class 0 with zero finish
+  // values is a full row for every class
+  typedef struct packed {
+    logic [METER_W-1:0]      commit_finish;
+    logic [METER_W-1:0]      peak_finish;
+    logic [RATE_CLASS_W-1:0] rate_class;
+  } meter_row_t;
+
+  localparam int METER_ROW_W = $bits(meter_row_t);
+
+  typedef struct packed {
+    logic                     red_drop;
+    logic [METER_BURST_W-1:0] commit_burst;
+    logic [METER_BURST_W-1:0] peak_burst;
+    logic [METER_RATE_W-1:0]  commit_rate;
+    logic [METER_RATE_W-1:0]  peak_rate;
+  } meter_profile_t;
+
+  // lane to meter: the winner at the action read
+  typedef struct packed {
+    logic                 valid;
+    logic [RULE_ID_W-1:0] rule_id;
+    logic [FRAME_W-1:0]   frame_length;
+  } meter_req_t;
+
+  // lane to meter, two cycles later: the corrected class
+  typedef struct packed {
+    logic                    metered;
+    logic [RATE_CLASS_W-1:0] rate_class;
+  } meter_class_t;
+
+  // meter to lane at the result stage
+  typedef struct packed {
+    color_e color;
+    logic   drop;
+    logic   uncorrectable;
+  } meter_rsp_t;
+
+  typedef enum logic [1:0] {
+    METER_OP_READ  = 2'd0,
+    METER_OP_WRITE = 2'd1,
+    METER_OP_RESET = 2'd2
+  } meter_op_e;
+
+  typedef struct packed {
+    logic                 valid;
+    meter_op_e            op;
+    logic [RULE_ID_W-1:0] rule_id;
+    meter_row_t           row;
+  } meter_cmd_t;
+
+  typedef struct packed {
+    logic       done;
+    logic       uncorrectable;
+    meter_row_t row;
+  } meter_cmd_rsp_t;
+
+  // bank b = 2 * writer + reader, memory ID MEM_ID_METER + b, one bank at LANES = 1
+  localparam int METER_BANK_W = 2;
+
+  function automatic int meter_banks(int lanes);
+    return lanes * lanes;
+  endfunction
+
+  // one bank's error on a read whose row was used
+  typedef struct packed {
+    logic                    valid;
+    logic                    uncorrectable;
+    logic                    sweep;
+    logic [METER_BANK_W-1:0] bank;
+    logic [RULE_ID_W-1:0]    row;
+  } meter_report_t;
 
   // per-profile choice of route table by key family
   typedef struct packed {
@@ -727,6 +831,23 @@ package sk_pkg;
   localparam logic [15:0] CSR_STATS_FLAGS = 16'h0414;
   localparam logic [15:0] CSR_ROUTE_SELECT = 16'h0500;
   localparam logic [15:0] CSR_DEFAULT_NEXT_HOP = 16'h0600;
+  localparam logic [15:0] CSR_METER_CMD = 16'h0700;
+  localparam logic [15:0] CSR_METER_CLASS = 16'h0704;
+  localparam logic [15:0] CSR_METER_PEAK_FINISH = 16'h0708;
+  localparam logic [15:0] CSR_METER_COMMIT_FINISH = 16'h070C;
+  localparam logic [15:0] CSR_METER_APPLY = 16'h0710;
+  localparam logic [15:0] CSR_METER_CONTROL = 16'h0714;
+  localparam logic [15:0] CSR_METER_SWEEP = 16'h0718;
+  // profile k at CSR_METER_PROFILE + k * CSR_METER_PROFILE_STRIDE, k from 1
+  localparam logic [15:0] CSR_METER_PROFILE = 16'h0800;
+  localparam int CSR_METER_PROFILE_STRIDE = 32;
+  localparam logic [15:0] CSR_METER_PEAK_RATE = 16'h0000;
+  localparam logic [15:0] CSR_METER_COMMIT_RATE = 16'h0004;
+  localparam logic [15:0] CSR_METER_PEAK_BURST = 16'h0008;
+  localparam logic [15:0] CSR_METER_COMMIT_BURST = 16'h000C;
+  localparam logic [15:0] CSR_METER_PROFILE_CONTROL = 16'h0010;
+  localparam logic [15:0] CSR_METER_PEAK_CLOCK = 16'h0014;
+  localparam logic [15:0] CSR_METER_COMMIT_CLOCK = 16'h0018;
 
   // route forms of DESC_WRITE and COMMIT
   localparam int CSR_ROUTE_FORM = 31;
@@ -748,10 +869,13 @@ package sk_pkg;
     COUNT_COMMIT_REFUSALS = 4'd9,
     COUNT_LOST_REPORTS  = 4'd10,
     COUNT_ROUTE_HITS    = 4'd11,
-    COUNT_ROUTE_MISSES  = 4'd12
+    COUNT_ROUTE_MISSES  = 4'd12,
+    COUNT_GREEN         = 4'd13,
+    COUNT_YELLOW        = 4'd14,
+    COUNT_RED           = 4'd15
   } counter_e;
 
-  localparam int COUNTERS = 13;
+  localparam int COUNTERS = 16;
 
   // interrupt status bits
   localparam int INT_COMMIT_REFUSED = 0;
