@@ -36,7 +36,7 @@ class LanesFullRate(SkBaseTest):
     4,096-rule tree image is written through the image port and committed. It
     measures the beats and keys taken over the rewrite and its commit, the drops
     (keys without a result), and the latency of every result beat, which must be
-    exactly L = 38."""
+    exactly L = 40."""
 
     async def body(self):
         assert self.lanes == 2, "the target is set for two lanes"

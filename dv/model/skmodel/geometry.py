@@ -108,7 +108,7 @@ class Geometry:
         ids.append(MEMORY_ID_ACTION)
         return ids
 
-    def config0(self, latency=38):
+    def config0(self, latency=40):
         """Expected CONFIG0 register value."""
         return (
             self.profiles

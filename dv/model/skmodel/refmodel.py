@@ -20,7 +20,7 @@ from .fields import NEXT_HOP_MAX, NO_ROUTES, RESET_ACTION, Action, Result, Route
 from .geometry import MEMORY_ID_ACTION, Geometry
 from .walker import walk
 
-LATENCY = 38
+LATENCY = 40
 
 SPILL_FREE = "FREE"
 SPILL_ACTIVE = "ACTIVE"
