@@ -83,3 +83,24 @@ def test_unreadable_macro_is_refused(tmp_path):
     header.write_text('#define SK_ACL_NAME "text"\n')
     with pytest.raises(regs.HeaderError):
         regs.parse(header)
+
+
+def test_meter_offsets_match_spec():
+    text = SPEC.read_text()
+    start = text.index("\nMeter registers\n")
+    end = text.index("\nTiming\n", start)
+    row = re.compile(r"\* - (0x[0-9A-Fa-f]+)(?: \+ 32k)?\s*\n\s*- ``(\w+)(\[k\])?``")
+    found = row.findall(text[start:end])
+    assert len(found) == 14, f"meter register table of the specification not found ({len(found)} rows)"
+    for offset, name, indexed in found:
+        if indexed:
+            for profile in (1, 15):
+                assert getattr(regs, name)(profile) == int(offset, 16) + 32 * profile, name
+        else:
+            assert regs.offset(name) == int(offset, 16), name
+
+
+def test_meter_words():
+    assert regs.METER_CMD_WORD(0x7FFF, 2) == 0x7FFF | 2 << 16
+    assert [regs.MEM_ID_METER(bank) for bank in range(4)] == [0x48, 0x49, 0x4A, 0x4B]
+    assert (regs.COUNT_GREEN, regs.COUNT_YELLOW, regs.COUNT_RED) == (13, 14, 15)
