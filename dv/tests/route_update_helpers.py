@@ -23,6 +23,9 @@ def select_word(ipv4_table=None, ipv6_table=None):
 
 @dataclass(frozen=True)
 class Sideband:
+    """The route fields of a TUSER word and its reserved bits; the meter bits
+    are the scoreboard's to check."""
+
     next_hop: int
     route_id: int
     route_hit: int
@@ -30,7 +33,9 @@ class Sideband:
 
     @classmethod
     def from_int(cls, word):
-        return cls(**unpack(SIDEBAND_LAYOUT, word))
+        values = unpack(SIDEBAND_LAYOUT, word)
+        del values["metered"], values["color"]
+        return cls(**values)
 
 
 class RouteLog:

@@ -115,7 +115,9 @@ SIDEBAND_LAYOUT = (
     ("next_hop", 0, 16),
     ("route_id", 16, 15),
     ("route_hit", 31, 1),
-    ("reserved", 32, 32),
+    ("metered", 32, 1),
+    ("color", 33, 2),
+    ("reserved", 35, 29),
 )
 
 ROUTE_SELECT_LAYOUT = (
@@ -445,7 +447,7 @@ def unpack_rule(word):
 
 @dataclass(frozen=True)
 class Result(_Packed):
-    """One result beat: the 64-bit TDATA and the route fields of its TUSER."""
+    """One result beat: the 64-bit TDATA and the route and meter fields of its TUSER."""
 
     LAYOUT = RESULT_LAYOUT
 
@@ -459,6 +461,8 @@ class Result(_Packed):
     next_hop: int = 0
     route_id: int = 0
     route_hit: int = 0
+    metered: int = 0
+    color: int = 0
 
     def to_int(self):
         values = {name: getattr(self, name) for name, _, _ in RESULT_LAYOUT}
@@ -494,7 +498,7 @@ def pack_result(result):
 
 
 def sideband_reserved(tuser):
-    """Bits 63:32 of a TUSER word, which must read as zero."""
+    """Bits 63:35 of a TUSER word, which must read as zero."""
     return unpack(SIDEBAND_LAYOUT, tuser)["reserved"]
 
 

@@ -48,7 +48,9 @@ SPEC_SPLIT = {
     "child1": (434, 411), "child2": (458, 435), "child3": (482, 459),
 }
 SPEC_DESCRIPTOR = {"valid": (0, 0), "region": (7, 1), "params": (29, 8), "pointer": (53, 30)}
-SPEC_SIDEBAND = {"next_hop": (15, 0), "route_id": (30, 16), "route_hit": (31, 31)}
+SPEC_SIDEBAND = {
+    "next_hop": (15, 0), "route_id": (30, 16), "route_hit": (31, 31), "metered": (32, 32), "color": (34, 33),
+}
 SPEC_ROUTE_SELECT = {"ipv4_table": (3, 0), "ipv4_enable": (7, 7), "ipv6_table": (11, 8), "ipv6_enable": (15, 15)}
 
 
@@ -241,10 +243,18 @@ def test_sideband_fields():
     result = Result(tag=5, next_hop=0xBEEF, route_id=0x7001, route_hit=1)
     assert result.tuser() == 0xBEEF | 0x7001 << 16 | 1 << 31
     assert result.to_int() == 5 | 3 << 35
-    assert fields.sideband_reserved(1 << 40 | 0xFFFF) == 1 << 8
+    assert fields.sideband_reserved(1 << 40 | 0x7 << 32 | 0xFFFF) == 1 << 5
     values = result.to_dict()
     assert (values["next_hop"], values["route_id"], values["route_hit"]) == (0xBEEF, 0x7001, 1)
     assert values["verdict"] == 3
+    assert (values["metered"], values["color"]) == (0, 0)
+
+
+def test_meter_sideband_fields():
+    red = Result(metered=1, color=2, next_hop=1)
+    assert red.tuser() == 1 | 1 << 32 | 2 << 33
+    decoded = Result.from_int(red.to_int(), 1 << 32 | 1 << 33)
+    assert decoded == red.replace(next_hop=0, color=1)
 
 
 def test_route_select_word():
