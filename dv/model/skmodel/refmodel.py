@@ -16,6 +16,7 @@ import bisect
 from dataclasses import dataclass, field
 
 from .builder import TreeImage, normalize_routes, normalize_rules
+from .errors import ModelError
 from .fields import NEXT_HOP_MAX, NO_ROUTES, RESET_ACTION, Action, Result, RouteSelect, Rule, prefix_mask
 from .geometry import MEMORY_ID_ACTION, Geometry
 from .walker import walk
@@ -25,10 +26,6 @@ LATENCY = 40
 SPILL_FREE = "FREE"
 SPILL_ACTIVE = "ACTIVE"
 SPILL_DRAINING = "DRAINING"
-
-
-class ModelError(Exception):
-    """The stimulus asks for something the specification leaves open."""
 
 
 @dataclass(frozen=True)

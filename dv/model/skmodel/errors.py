@@ -1,0 +1,2 @@
+class ModelError(Exception):
+    """The stimulus asks for something the specification leaves open."""
