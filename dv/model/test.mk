@@ -7,5 +7,16 @@ test-model-py: $(VENV_STAMP)
 	@echo "run model-py with pytest"
 	@cd $(BUILD)/model-py && PYTHONDONTWRITEBYTECODE=1 timeout $(TEST_TIMEOUT) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=results.xml \
-	  $(abspath dv/model/tests) > sim.log 2>&1; echo $$? > sim.rc
+	  --ignore-glob='*/test_meter*' $(abspath dv/model/tests) > sim.log 2>&1; echo $$? > sim.rc
 	@$(PYTHON) dv/scripts/check_results.py --name model-py --dir $(BUILD)/model-py
+
+# the meter model against hand-worked cases and a plain token bucket
+TESTS += model-meter
+.PHONY: test-model-meter
+test-model-meter: $(VENV_STAMP)
+	@rm -rf $(BUILD)/model-meter && mkdir -p $(BUILD)/model-meter
+	@echo "run model-meter with pytest"
+	@cd $(BUILD)/model-meter && PYTHONDONTWRITEBYTECODE=1 timeout $(TEST_TIMEOUT) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=results.xml \
+	  $(sort $(wildcard $(abspath dv/model/tests)/test_meter*.py)) > sim.log 2>&1; echo $$? > sim.rc
+	@$(PYTHON) dv/scripts/check_results.py --name model-meter --dir $(BUILD)/model-meter

@@ -8,17 +8,33 @@ a commit of either form is registered at its commit point (the cycle in
 which its B is first offered) and a FAIL_ACTION or FAIL_NEXT_HOP write at the
 cycle its B is first offered. All of them act on keys accepted in that cycle
 or later.
+
+``classify`` gives a key's result without its meter. ``beat`` gives the
+results of accepted beats, which must come in acceptance order, with their
+meters applied (see metering.Meters).
 """
 
 from __future__ import annotations
 
 import bisect
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from .builder import TreeImage, normalize_routes, normalize_rules
 from .errors import ModelError
-from .fields import NEXT_HOP_MAX, NO_ROUTES, RESET_ACTION, Action, Result, RouteSelect, Rule, prefix_mask
+from .fields import (
+    NEXT_HOP_MAX,
+    NO_ROUTES,
+    RESET_ACTION,
+    VERDICT_DROP,
+    Action,
+    Result,
+    RouteSelect,
+    Rule,
+    prefix_mask,
+)
 from .geometry import MEMORY_ID_ACTION, Geometry
+from .meter import RED, MeterRow
+from .metering import FAIL, Meters
 from .walker import walk
 
 LATENCY = 40
@@ -357,6 +373,7 @@ class RefModel:
         self.last_pipeline = trees - 1
         self.spill_bank = SpillBank(spill)
         self.statistics = Statistics(lanes)
+        self.meters = Meters(rules, lanes)
         self.reset(0)
 
     # state changes
@@ -377,6 +394,7 @@ class RefModel:
         self.marks = {}
         self.spill_bank.reset()
         self.statistics = Statistics(self.lanes)
+        self.meters.reset(cycle)
 
     def stage_default_action(self, profile, action):
         """A DEFAULT_ACTION write: staged only, current at the next commit of the profile."""
@@ -759,6 +777,94 @@ class RefModel:
         return Result(
             tag=key.tag, rule_id=rule.rule_id, hit=1, spill_hit=int(is_spill), action=action, **routing
         )
+
+    # meters
+
+    def beat(self, cycle, lanes):
+        """Results of one accepted beat, metered in key order. ``lanes`` holds,
+        by lane, a Key, (Key, True) for a malformed key, or None for an empty
+        lane. Beats must be given in acceptance order, each once, and a meter
+        command before every beat it precedes."""
+        results = [None] * len(lanes)
+        candidates = []
+        for lane, item in enumerate(lanes):
+            if item is None:
+                continue
+            key, malformed = item if isinstance(item, tuple) else (item, False)
+            result = self.classify(key, cycle, lane, malformed)
+            results[lane] = result
+            if result.hit and not result.err_uncorrectable and result.action.rate_class:
+                candidates.append((lane, result.rule_id, result.action.rate_class, key.frame_length))
+        if all(result is None for result in results):
+            return results
+        for lane, outcome in self.meters.beat(cycle, candidates).items():
+            result = results[lane]
+            if outcome == FAIL:
+                results[lane] = Result(
+                    tag=result.tag,
+                    err_uncorrectable=1,
+                    action=self.fail_action(cycle),
+                    next_hop=self.fail_next_hop(cycle),
+                )
+                continue
+            action = result.action
+            if outcome == RED and self.meters.profile(action.rate_class, cycle).red_drop:
+                action = replace(action, verdict=VERDICT_DROP)
+            results[lane] = result.replace(action=action, metered=1, color=outcome)
+        return results
+
+    def result(self, key, cycle, lane=0, malformed=False):
+        """The result of a beat that carries this one key."""
+        lanes = [None] * self.lanes
+        lanes[lane] = (key, malformed)
+        return self.beat(cycle, lanes)[lane]
+
+    def stage_meter_profile(self, rate_class, profile):
+        """Writes of the five staged registers of a meter profile."""
+        self.meters.stage(rate_class, profile)
+
+    def meter_apply(self, cycle):
+        """A METER_APPLY whose B is first offered in ``cycle``."""
+        self.meters.apply(cycle)
+
+    def set_meter_sweep(self, enabled, cycle):
+        """A METER_CONTROL write whose B is first offered in ``cycle``."""
+        self.meters.set_sweep(enabled, cycle)
+
+    def meter_command(self, b_cycle, op, rule_id, row=None, injection=None):
+        """A METER_CMD whose B is first offered in ``b_cycle``; see Meters.command."""
+        if not 0 <= rule_id < self.geometry.rules or op not in (0, 1, 2):
+            raise ModelError(f"meter command op {op} on rule {rule_id} is refused by the block")
+        if op == 1 and not isinstance(row, MeterRow):
+            raise ModelError("a meter write command needs the row it writes")
+        return self.meters.command(b_cycle, op, rule_id, row, injection)
+
+    def meter_row(self, rule_id):
+        """MeterRow of a rule ID after every update given so far."""
+        return self.meters.row(rule_id)
+
+    def meter_clock(self, rate_class, cycle):
+        """(peak, committed) of a clock read with its address handshake in ``cycle``."""
+        return self.meters.clock_read(rate_class, cycle)
+
+    def color_counts(self):
+        """Counters 13, 14 and 15: green, yellow and red results so far."""
+        green, yellow, red = self.meters.colors
+        return {13: green, 14: yellow, 15: red}
+
+    def meter_log(self):
+        """UE_LOG words of the uncorrectable meter reports taken so far, oldest first."""
+        return [report.word() for report in self.meters.taken("uncorrectable")]
+
+    def meter_corrected(self):
+        """Taken corrected meter reports, in order, as CORR_LAST words with the
+        repeats that CORR_LAST suppresses left out."""
+        words = []
+        for report in self.meters.taken("corrected"):
+            word = report.word() & ~(1 << 30)
+            if not words or words[-1] != word:
+                words.append(word)
+        return words
 
     def expected(self, key, accept_cycle):
         """classify() as the 64-bit result word (TDATA)."""
