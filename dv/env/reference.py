@@ -1,3 +1,4 @@
+from collections import deque
 from dataclasses import dataclass, field
 
 from skmodel import regs
@@ -20,11 +21,14 @@ from skmodel.fields import (
     sideband_reserved,
     spill_from_stage_words,
 )
+from skmodel.meter import BURST_MAX, PROFILES, RATE_MAX, MeterProfile, MeterRow
+from skmodel.metering import COMMAND_PLACE, MEMORY_ID_METER, OP_READ, OP_WRITE
 from skmodel.refmodel import LATENCY, ModelError, RefModel
 
 from . import coverage
 from .axi_agents import DECERR, OKAY, SLVERR
-from .key_agent import LANE_KEY, LANE_MALFORMED
+from .clocking import cycle_now
+from .key_agent import LANE_MALFORMED
 
 REGION_FREE = 0
 REGION_ACTIVE = 1
@@ -38,6 +42,33 @@ IMAGE_TARGETS = 10
 BEAT_BYTES = 16
 ROUTE_FORM = 1 << 31
 PROFILE_SLOTS = 64
+
+METER_FIRST = 0x0700
+METER_LAST = 0x09FF
+METER_STRIDE = 32
+# staged profile registers by offset within a profile's block, then the clocks
+METER_STAGED = {0x00: "peak_rate", 0x04: "commit_rate", 0x08: "peak_burst", 0x0C: "commit_burst", 0x10: "red_drop"}
+METER_FIELD_MASKS = {
+    "peak_rate": RATE_MAX, "commit_rate": RATE_MAX, "peak_burst": BURST_MAX, "commit_burst": BURST_MAX, "red_drop": 1,
+}
+METER_CLOCKS = (0x14, 0x18)
+METER_APPLY_SPACING = 40
+METER_APPLY_LIMIT = 48
+METER_COMMAND_LIMIT = 64
+CLASS_MASK = 0xF
+FINISH_MASK = 0xFFFFFFFF
+
+
+@dataclass
+class MeterCommandCheck:
+    """A METER_CMD seen on the control port, with what the model allows it to
+    return; ``number`` is None for a refused command."""
+
+    record: object
+    op: int
+    rule_id: int
+    number: int | None = None
+    outcomes: set = field(default_factory=set)
 
 
 @dataclass
@@ -100,6 +131,15 @@ class Reference:
         self.thresholds = {}
         self.wildcard_ids = {}
         self.reset_cycle = cycle
+        self.beats = deque()
+        self.evaluated = cycle - 1
+        self.meter_staged = [dict.fromkeys(METER_FIELD_MASKS, 0) for _ in range(PROFILES)]
+        # METER_CLASS, METER_PEAK_FINISH and METER_COMMIT_FINISH, None where a read left them open
+        self.meter_fields = [0, 0, 0]
+        self.meter_applied = None
+        self.meter_commands = []
+        self.inject_positions = (0, 0)
+        self.injection = None
 
     def error(self, text):
         self.errors.append(text)
@@ -115,28 +155,59 @@ class Reference:
         values["sideband_reserved"] = sideband_reserved(tuser)
         return values
 
-    def expected(self, accept):
-        """Expected fields of one key: an accepted beat of one lane, or one
-        lane of a beat (with its lane and kind)."""
-        key = accept.key
-        lane = getattr(accept, "lane", 0)
-        malformed = getattr(accept, "kind", LANE_KEY) == LANE_MALFORMED
-        result = self.model.classify(key, accept.cycle, lane, malformed)
-        self.model.statistics.count(result, key.frame_length, lane)
-        self.sample_corners(key, result)
-        self.sample_depth(key, accept.cycle)
-        self.sample_route(key, accept.cycle, result)
-        if result.err_bad_key:
-            coverage.sample_result_kind("err_bad_key")
-        elif result.err_uncorrectable:
-            coverage.sample_result_kind("err_uncorrectable")
-        elif result.spill_hit:
-            coverage.sample_result_kind("spill_hit")
-        else:
-            coverage.sample_result_kind("hit" if result.hit else "miss")
-        values = result.to_dict()
-        values["sideband_reserved"] = 0
-        return values
+    def key_accepted(self, accept):
+        """An accepted beat that carries a key. Beats are metered in acceptance
+        order, each only once every meter command ordered before it is known."""
+        if accept.empty:
+            return
+        self.beats.append(accept)
+        self.model.meters.key_cycle(accept.cycle)
+
+    def evaluate_until(self, cycle):
+        """Results of every beat accepted in or before ``cycle``, in key order."""
+        while self.beats and self.beats[0].cycle <= cycle:
+            self._evaluate(self.beats.popleft())
+        self.evaluated = max(self.evaluated, cycle)
+
+    def settled(self):
+        """Evaluates the beats that no meter command can still come before,
+        those accepted 40 cycles ago or earlier."""
+        self.evaluate_until(cycle_now() - COMMAND_PLACE)
+
+    def _evaluate(self, accept):
+        lanes = [None] * self.lanes
+        for item in accept.lanes:
+            lanes[item.lane] = (item.key, item.kind == LANE_MALFORMED)
+        results = self.model.beat(accept.cycle, lanes)
+        for item in accept.lanes:
+            result = results[item.lane]
+            key = item.key
+            self.model.statistics.count(result, key.frame_length, item.lane)
+            self.sample_corners(key, result)
+            self.sample_depth(key, accept.cycle)
+            self.sample_route(key, accept.cycle, result)
+            if result.err_bad_key:
+                coverage.sample_result_kind("err_bad_key")
+            elif result.err_uncorrectable:
+                coverage.sample_result_kind("err_uncorrectable")
+            elif result.spill_hit:
+                coverage.sample_result_kind("spill_hit")
+            else:
+                coverage.sample_result_kind("hit" if result.hit else "miss")
+            values = result.to_dict()
+            values["sideband_reserved"] = 0
+            item.expected = values
+        for conflict in self.model.meters.conflicts:
+            self.error(conflict)
+        self.model.meters.conflicts.clear()
+
+    def expected(self, item):
+        """Expected fields of one lane of an accepted beat."""
+        if not hasattr(item, "expected"):
+            self.evaluate_until(item.cycle)
+        if not hasattr(item, "expected"):
+            raise ModelError(f"no result for a key accepted in cycle {item.cycle}, which the reference never saw")
+        return item.expected
 
     def sample_route(self, key, cycle, result):
         if result.err_bad_key or result.err_uncorrectable:
@@ -250,6 +321,17 @@ class Reference:
             return
         if self._route_register(record):
             return
+        if METER_FIRST <= address & ~3 <= METER_LAST:
+            self._meter_register(record)
+            return
+        if address == regs.INJECT_POS and okay:
+            self.inject_positions = (data & 0x3FF, data >> 16 & 0x3FF)
+        elif address == regs.INJECT and okay:
+            if data >> 31:
+                positions = self.inject_positions if data >> 16 & 1 else self.inject_positions[:1]
+                self.injection = (data & 0x7F, positions)
+            else:
+                self.injection = None
         if address == regs.REGION_BOUNDS and not okay:
             self._bounds(record)
             return
@@ -330,6 +412,155 @@ class Reference:
             self._expect_refusal(record, "DESC_WRITE", data >> 24 & 0xF >= self.route_tables)
             return not okay
         return False
+
+    # meters
+
+    def _meter_register(self, record):
+        """Meter registers: the response of every write, and the change each
+        accepted write makes, at the cycle of its B."""
+        address = record.address & ~3
+        data = record.data
+        okay = record.resp == OKAY
+        if address == regs.METER_CMD:
+            self._meter_command(record)
+            return
+        fields = (regs.METER_CLASS, regs.METER_PEAK_FINISH, regs.METER_COMMIT_FINISH)
+        if address in fields:
+            self._expect_response(record, f"write to {address:#06x}", OKAY)
+            if okay:
+                index = fields.index(address)
+                self.meter_fields[index] = data & (CLASS_MASK if index == 0 else FINISH_MASK)
+            return
+        if address == regs.METER_APPLY:
+            self._expect_response(record, "METER_APPLY", OKAY)
+            if okay:
+                self._meter_apply(record)
+            return
+        if address == regs.METER_CONTROL:
+            self._expect_response(record, "METER_CONTROL", OKAY)
+            if okay:
+                self.model.set_meter_sweep(data & 1, record.b_cycle)
+            return
+        if address == regs.METER_SWEEP:
+            self._expect_response(record, "write to METER_SWEEP", SLVERR)
+            return
+        profile, offset = divmod(address - regs.METER_PEAK_RATE(0), METER_STRIDE)
+        if 1 <= profile < PROFILES and offset in METER_STAGED:
+            self._expect_response(record, f"write to {address:#06x}", OKAY)
+            if okay:
+                name = METER_STAGED[offset]
+                staged = self.meter_staged[profile]
+                staged[name] = data & METER_FIELD_MASKS[name]
+                self.model.stage_meter_profile(profile, MeterProfile(**staged))
+            return
+        if 1 <= profile < PROFILES and offset in METER_CLOCKS:
+            self._expect_response(record, f"write to {address:#06x}", SLVERR)
+            return
+        self._expect_response(record, f"write to {address:#06x}", DECERR)
+
+    def _expect_response(self, record, name, expected):
+        if record.resp != expected:
+            self.error(
+                f"cycle {record.b_cycle}: {name} {record.data:#x} answered {record.resp}, "
+                f"expected {expected}"
+            )
+
+    def _meter_apply(self, record):
+        if record.b_cycle - record.aw_cycle > METER_APPLY_LIMIT:
+            self.error(
+                f"cycle {record.b_cycle}: METER_APPLY B came {record.b_cycle - record.aw_cycle} cycles "
+                f"after its handshake, more than {METER_APPLY_LIMIT}"
+            )
+        if self.meter_applied is not None and record.b_cycle - self.meter_applied < METER_APPLY_SPACING:
+            self.error(
+                f"cycle {record.b_cycle}: METER_APPLY B only {record.b_cycle - self.meter_applied} "
+                f"cycles after the previous one's"
+            )
+        self.meter_applied = record.b_cycle
+        self.model.meter_apply(record.b_cycle)
+
+    def _meter_command(self, record):
+        rule_id, op = record.data & 0x7FFF, record.data >> 16 & 0x3
+        check = MeterCommandCheck(record, op, rule_id)
+        self.meter_commands.append(check)
+        refused = rule_id >= self.geometry.rules or op == 3
+        started = max(record.aw_cycle, self.reset_cycle + self.geometry.rules + 16)
+        if record.b_cycle - started > METER_COMMAND_LIMIT:
+            self.error(
+                f"cycle {record.b_cycle}: METER_CMD {record.data:#x} B came "
+                f"{record.b_cycle - record.aw_cycle} cycles after its handshake"
+            )
+        if refused:
+            self._expect_response(record, "METER_CMD", SLVERR)
+            return
+        injection = None
+        if op != OP_READ and self.injection is not None:
+            memory_id, positions = self.injection
+            bank = memory_id - MEMORY_ID_METER
+            if 0 <= bank < self.model.meters.bank_count:
+                injection = (bank, positions)
+                self.injection = None
+        self.evaluate_until(record.b_cycle - COMMAND_PLACE - 1)
+        row = None
+        if op == OP_WRITE:
+            if None in self.meter_fields:
+                raise ModelError(
+                    f"cycle {record.b_cycle}: meter write from registers that an open read left unknown"
+                )
+            row = MeterRow(*self.meter_fields)
+        check.number, outcomes = self.model.meter_command(record.b_cycle, op, rule_id, row, injection)
+        responses = {response for response, _ in outcomes}
+        if record.resp not in responses:
+            self.error(
+                f"cycle {record.b_cycle}: METER_CMD {record.data:#x} answered {record.resp}, "
+                f"expected one of {sorted(responses)}"
+            )
+            return
+        check.outcomes = {outcome for outcome in outcomes if outcome[0] == record.resp}
+        if op != OP_READ:
+            return
+        rows = {row for _, row in check.outcomes}
+        if len(rows) == 1:
+            read = rows.pop()
+            self.meter_fields = [read.rate_class, read.peak_finish, read.commit_finish]
+        else:
+            self.meter_fields = [None, None, None]
+        if len(check.outcomes) == 1 and len(outcomes) > 1:
+            self.model.meters.observe(check.number, rule_id, next(iter(check.outcomes)))
+
+    def meter_command_check(self, record):
+        for check in reversed(self.meter_commands):
+            if check.record is record:
+                return check
+        raise ModelError(f"no METER_CMD recorded for the write answered in cycle {record.b_cycle}")
+
+    def meter_read_seen(self, record, row):
+        """The row a read command loaded, as read back: checked against the
+        model, whose open states it narrows. True when it is allowed."""
+        check = self.meter_command_check(record)
+        outcome = (record.resp, row)
+        if outcome not in check.outcomes:
+            allowed = sorted((str(row) for _, row in check.outcomes))
+            self.error(
+                f"cycle {record.b_cycle}: meter read of rule {check.rule_id} gave {row}, expected "
+                f"{' or '.join(allowed)}"
+            )
+            return False
+        self.meter_fields = [row.rate_class, row.peak_finish, row.commit_finish]
+        if len(check.outcomes) > 1:
+            self.model.meters.observe(check.number, check.rule_id, outcome)
+            check.outcomes = {outcome}
+        return True
+
+    def meter_row(self, rule_id):
+        """The row of a meter after every key accepted 40 cycles ago or
+        earlier: after every key once results have drained."""
+        self.settled()
+        return self.model.meter_row(rule_id)
+
+    def color_counts(self):
+        self.settled()
+        return self.model.color_counts()
 
     def _expect_refusal(self, record, name, refused):
         if refused and record.resp == OKAY:

@@ -2,6 +2,8 @@ from collections import Counter, deque
 
 from pyuvm import uvm_component, uvm_subscriber
 
+from skmodel.meter import COLOR_NAMES as COLORS
+
 from . import coverage
 from .result_agent import ResultBeat
 
@@ -16,9 +18,10 @@ class Scoreboard(uvm_component):
     TUSER and TKEEP of every lane against the reference.
 
     A beat whose lanes are all empty gives no result beat and is only recorded.
-    The reference is asked for a key's expected result only when its result
-    arrives, so a commit whose point falls in the key's acceptance cycle is
-    already known.
+    The reference is told of every beat when it is accepted and asked for a
+    key's expected result only when its result arrives, so a commit whose
+    point falls in the key's acceptance cycle, and every meter command ordered
+    before the key, is already known.
     """
 
     def build_phase(self):
@@ -48,6 +51,8 @@ class Scoreboard(uvm_component):
         self.pending.append(accept)
         self.accepted.append(accept)
         self.lane_accepts.extend(accept.lanes)
+        if self.reference is not None:
+            self.reference.key_accepted(accept)
 
     def write_result(self, beat):
         if not self.pending:
@@ -132,6 +137,8 @@ class Scoreboard(uvm_component):
             else:
                 self.kinds["miss"] += 1
             self.kinds["route_hit" if expected["route_hit"] else "route_miss"] += 1
+            if expected["metered"]:
+                self.kinds[COLORS[expected["color"]]] += 1
 
     def error(self, text):
         self.errors.append(text)
