@@ -27,6 +27,20 @@ class CsrWrite:
 
 
 @dataclass
+class CsrRead:
+    address: int
+    ar_cycle: int
+    r_cycle: int = -1
+    data: int = 0
+    resp: int = -1
+    claimed: bool = False
+
+
+# reads kept for read_record, which claims them within a few cycles
+READ_HISTORY = 64
+
+
+@dataclass
 class ImageBurst:
     awid: int
     address: int
@@ -79,6 +93,8 @@ class CsrAgent(uvm_component):
         self._address = deque()
         self._data = deque()
         self._open = None
+        self._reads = deque()
+        self.reads = deque(maxlen=READ_HISTORY)
 
     async def write(self, address, value):
         response = await self.master.write(address, value.to_bytes(4, "little"))
@@ -101,10 +117,22 @@ class CsrAgent(uvm_component):
         response = await self.master.read(address, 4)
         return int.from_bytes(response.data, "little"), int(response.resp)
 
+    async def read_record(self, address):
+        """A read with the cycles of its address and data handshakes."""
+        await self.read(address)
+        for _ in range(4):
+            for record in self.reads:
+                if not record.claimed and record.address == address:
+                    record.claimed = True
+                    return record
+            await Timer(1, unit="ps")
+        raise AssertionError(f"read of {address:#06x} completed with no record of its R")
+
     def reset_seen(self):
         self._address.clear()
         self._data.clear()
         self._open = None
+        self._reads.clear()
 
     async def run_phase(self):
         dut = self.dut
@@ -121,6 +149,14 @@ class CsrAgent(uvm_component):
                 self._address.append((int(dut.s_csr_awaddr.value), cycle))
             if dut.s_csr_wvalid.value == 1 and dut.s_csr_wready.value == 1:
                 self._data.append((int(dut.s_csr_wdata.value), int(dut.s_csr_wstrb.value), cycle))
+            if dut.s_csr_arvalid.value == 1 and dut.s_csr_arready.value == 1:
+                self._reads.append(CsrRead(int(dut.s_csr_araddr.value), cycle))
+            if dut.s_csr_rvalid.value == 1 and dut.s_csr_rready.value == 1 and self._reads:
+                record = self._reads.popleft()
+                record.r_cycle = cycle
+                record.data = int(dut.s_csr_rdata.value)
+                record.resp = int(dut.s_csr_rresp.value)
+                self.reads.append(record)
             if dut.s_csr_bvalid.value != 1:
                 continue
             resp = int(dut.s_csr_bresp.value)

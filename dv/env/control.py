@@ -1,9 +1,22 @@
+from typing import NamedTuple
+
 from skmodel import regs
 from skmodel.builder import build_route_table, build_tree
 from skmodel.fields import RouteSelect
 from skmodel.geometry import ALL_TARGETS, even_bounds
+from skmodel.meter import MeterRow
+from skmodel.metering import OP_READ, OP_RESET, OP_WRITE
 
 from .axi_agents import OKAY
+
+METER_READ, METER_WRITE, METER_RESET = OP_READ, OP_WRITE, OP_RESET
+
+
+class MeterCommand(NamedTuple):
+    """A meter command's B cycle and, for a read, the row read back."""
+
+    b_cycle: int
+    row: MeterRow | None
 
 
 class Control:
@@ -174,3 +187,74 @@ class Control:
         high = await self.read(regs.STATS_BYTES_HI)
         flags = await self.read(regs.STATS_FLAGS)
         return packets, low | (high & 0xFF) << 32, bool(flags & 1), bool(flags >> 1 & 1)
+
+    # meters
+
+    @property
+    def reference(self):
+        return self.env.scoreboard.reference
+
+    async def meter_profile(self, rate_class, peak_rate, commit_rate, peak_burst, commit_burst, red_drop=False):
+        """Writes the five staged registers of meter profile ``rate_class`` (1 to 15)."""
+        await self.write(regs.METER_PEAK_RATE(rate_class), peak_rate)
+        await self.write(regs.METER_COMMIT_RATE(rate_class), commit_rate)
+        await self.write(regs.METER_PEAK_BURST(rate_class), peak_burst)
+        await self.write(regs.METER_COMMIT_BURST(rate_class), commit_burst)
+        await self.write(regs.METER_PROFILE_CONTROL(rate_class), int(red_drop))
+
+    async def meter_apply(self):
+        """METER_APPLY; returns the cycle in which its B was first offered."""
+        record = await self.write(regs.METER_APPLY, 0)
+        return record.b_cycle
+
+    async def meter_command(self, op, rule_id, row=None, expect=OKAY):
+        """A meter command. A write writes ``row`` to METER_CLASS,
+        METER_PEAK_FINISH and METER_COMMIT_FINISH first. A read's row is read
+        back and checked against the model. Returns (B cycle, row read)."""
+        if op == METER_WRITE:
+            if row is None:
+                raise ValueError("a meter write needs the row it writes")
+            await self.write(regs.METER_CLASS, row.rate_class)
+            await self.write(regs.METER_PEAK_FINISH, row.peak_finish)
+            await self.write(regs.METER_COMMIT_FINISH, row.commit_finish)
+        record = await self.write(regs.METER_CMD, regs.METER_CMD_WORD(rule_id, op), expect)
+        check = self.reference.meter_command_check(record)
+        if op != METER_READ or check.number is None:
+            return MeterCommand(record.b_cycle, None)
+        read = MeterRow(
+            await self.read(regs.METER_CLASS) & 0xF,
+            await self.read(regs.METER_PEAK_FINISH),
+            await self.read(regs.METER_COMMIT_FINISH),
+        )
+        assert self.reference.meter_read_seen(record, read), (
+            f"meter read of rule {rule_id} in cycle {record.b_cycle} gave {read}, expected "
+            f"{sorted(str(row) for _, row in check.outcomes)}"
+        )
+        return MeterCommand(record.b_cycle, read)
+
+    async def meter_sweep(self, enable):
+        """Writes METER_CONTROL.SWEEP."""
+        return await self.write(regs.METER_CONTROL, int(enable))
+
+    async def meter_clock(self, rate_class):
+        """Reads both clocks of a profile and checks each against the model at
+        its own address handshake."""
+        values = []
+        for index, address in enumerate(
+            (regs.METER_PEAK_CLOCK(rate_class), regs.METER_COMMIT_CLOCK(rate_class))
+        ):
+            record = await self.csr.read_record(address)
+            assert record.resp == OKAY, f"read of {address:#06x} answered {record.resp}"
+            expected = self.reference.model.meter_clock(rate_class, record.ar_cycle)[index]
+            assert record.data == expected, (
+                f"clock read of profile {rate_class} at {address:#06x} with its address in cycle "
+                f"{record.ar_cycle} gave {record.data:#x}, expected {expected:#x}"
+            )
+            values.append(record.data)
+        return tuple(values)
+
+    async def inject(self, mem_id, pos0, pos1=None, lane=0):
+        """Arms an injection of one bit, or of two with ``pos1``; a meter bank is
+        memory ID 0x48 + bank, whose next write or reset command takes it."""
+        await self.write(regs.INJECT_POS, regs.INJECT_POS_WORD(pos0, pos0 if pos1 is None else pos1))
+        return await self.write(regs.INJECT, regs.INJECT_LANE_WORD(mem_id, int(pos1 is not None), 1, lane))
