@@ -51,8 +51,8 @@ def lane_results(scoreboard, since=0):
 
 
 async def check_lane_counters(test, control, since=0):
-    """Counters 0 to 6, 11 and 12 against the lanes of the accepted beats and the
-    results the scoreboard checked since the last reset."""
+    """Counters 0 to 6 and 11 to 15 against the lanes of the accepted beats and
+    the results the scoreboard checked since the last reset."""
     kinds = test.env.scoreboard.kinds
     wanted = {
         regs.COUNT_KEYS: len(lane_results(test.env.scoreboard, since)),
@@ -64,6 +64,9 @@ async def check_lane_counters(test, control, since=0):
         regs.COUNT_BAD_KEYS: kinds["bad_key"],
         regs.COUNT_ROUTE_HITS: kinds["route_hit"],
         regs.COUNT_ROUTE_MISSES: kinds["route_miss"],
+        regs.COUNT_GREEN: kinds["green"],
+        regs.COUNT_YELLOW: kinds["yellow"],
+        regs.COUNT_RED: kinds["red"],
     }
     for index, value in wanted.items():
         actual = await control.counter(index)

@@ -12,7 +12,8 @@ async def check_identity(test, control):
 
 
 async def check_counters(test, control, keys):
-    """Counters 0 to 6 against the keys sent and the results the scoreboard checked."""
+    """Counters 0 to 6 and 13 to 15 against the keys sent and the results the
+    scoreboard checked."""
     kinds = test.env.scoreboard.kinds
     wanted = {
         regs.COUNT_KEYS: len(keys),
@@ -22,6 +23,9 @@ async def check_counters(test, control, keys):
         regs.COUNT_MISSES: kinds["miss"],
         regs.COUNT_UNCORRECTABLE: kinds["uncorrectable"],
         regs.COUNT_BAD_KEYS: kinds["bad_key"],
+        regs.COUNT_GREEN: kinds["green"],
+        regs.COUNT_YELLOW: kinds["yellow"],
+        regs.COUNT_RED: kinds["red"],
     }
     for index, value in wanted.items():
         actual = await control.counter(index)

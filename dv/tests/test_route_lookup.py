@@ -326,6 +326,9 @@ class RouteLookup(SkBaseTest):
             regs.COUNT_BAD_KEYS: kinds["bad_key"],
             regs.COUNT_ROUTE_HITS: kinds["route_hit"],
             regs.COUNT_ROUTE_MISSES: kinds["route_miss"],
+            regs.COUNT_GREEN: kinds["green"],
+            regs.COUNT_YELLOW: kinds["yellow"],
+            regs.COUNT_RED: kinds["red"],
         }
         for index, value in wanted.items():
             actual = await control.counter(index)
