@@ -157,6 +157,19 @@ def sample_lanes_commit_point(form, pattern):
     pass
 
 
+METER_RESULTS = ["green", "yellow", "red", "red_dropped", "failed"]
+
+
+@CoverPoint("sk.meter.result", xf=lambda kind: kind, bins=METER_RESULTS)
+def sample_meter_result(kind):
+    pass
+
+
+@CoverPoint("sk.meter.same_meter", xf=lambda kind: kind, bins=["both_lanes"])
+def sample_meter_same_meter(kind):
+    pass
+
+
 SWITCH_CASES = [
     f"{form}.{pattern}.lane{lane}.{offset}"
     for form in ("profile", "route", "spill")

@@ -21,8 +21,8 @@ from skmodel.fields import (
     sideband_reserved,
     spill_from_stage_words,
 )
-from skmodel.meter import BURST_MAX, PROFILES, RATE_MAX, MeterProfile, MeterRow
-from skmodel.metering import COMMAND_PLACE, MEMORY_ID_METER, OP_READ, OP_WRITE
+from skmodel.meter import BURST_MAX, COLOR_NAMES, PROFILES, RATE_MAX, RED, MeterProfile, MeterRow
+from skmodel.metering import COMMAND_PLACE, FAIL, MEMORY_ID_METER, OP_READ, OP_WRITE
 from skmodel.refmodel import LATENCY, ModelError, RefModel
 
 from . import coverage
@@ -179,6 +179,7 @@ class Reference:
         for item in accept.lanes:
             lanes[item.lane] = (item.key, item.kind == LANE_MALFORMED)
         results = self.model.beat(accept.cycle, lanes)
+        self.sample_meters(accept.cycle, results)
         for item in accept.lanes:
             result = results[item.lane]
             key = item.key
@@ -208,6 +209,19 @@ class Reference:
         if not hasattr(item, "expected"):
             raise ModelError(f"no result for a key accepted in cycle {item.cycle}, which the reference never saw")
         return item.expected
+
+    def sample_meters(self, cycle, results):
+        outcomes = self.model.meter_outcomes
+        for _, rate_class, outcome in outcomes.values():
+            if outcome == FAIL:
+                coverage.sample_meter_result("failed")
+                continue
+            kind = COLOR_NAMES[outcome]
+            if outcome == RED and self.model.meters.profile(rate_class, cycle).red_drop:
+                kind = "red_dropped"
+            coverage.sample_meter_result(kind)
+        if len({meter for meter, _, _ in outcomes.values()}) == 1 < len(outcomes):
+            coverage.sample_meter_same_meter("both_lanes")
 
     def sample_route(self, key, cycle, result):
         if result.err_bad_key or result.err_uncorrectable:

@@ -374,6 +374,7 @@ class RefModel:
         self.spill_bank = SpillBank(spill)
         self.statistics = Statistics(lanes)
         self.meters = Meters(rules, lanes)
+        self.meter_outcomes = {}
         self.reset(0)
 
     # state changes
@@ -784,7 +785,9 @@ class RefModel:
         """Results of one accepted beat, metered in key order. ``lanes`` holds,
         by lane, a Key, (Key, True) for a malformed key, or None for an empty
         lane. Beats must be given in acceptance order, each once, and a meter
-        command before every beat it precedes."""
+        command before every beat it precedes. ``meter_outcomes`` keeps the
+        meter, the class and the color (or FAIL) of each metered lane of the
+        last beat."""
         results = [None] * len(lanes)
         candidates = []
         for lane, item in enumerate(lanes):
@@ -795,9 +798,13 @@ class RefModel:
             results[lane] = result
             if result.hit and not result.err_uncorrectable and result.action.rate_class:
                 candidates.append((lane, result.rule_id, result.action.rate_class, key.frame_length))
+        self.meter_outcomes = {}
         if all(result is None for result in results):
             return results
-        for lane, outcome in self.meters.beat(cycle, candidates).items():
+        outcomes = self.meters.beat(cycle, candidates)
+        for lane, rule_id, rate_class, _ in candidates:
+            self.meter_outcomes[lane] = (rule_id % self.geometry.rules, rate_class, outcomes[lane])
+        for lane, outcome in outcomes.items():
             result = results[lane]
             if outcome == FAIL:
                 results[lane] = Result(
