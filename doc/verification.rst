@@ -51,8 +51,10 @@ environment lives in ``dv/env`` and is built from plain pyuvm components.
      - AXI4 and AXI4-Lite masters from cocotbext-axi. Every write is recorded
        with the cycle of its address handshake and of its first B.
    * - Reference
-     - Feeds the control and image writes into the reference model and asks
-       it for each key's expected result when that result arrives.
+     - Feeds the control and image writes into the reference model, is told
+       of every accepted beat, and has the model meter the beats in
+       acceptance order when their results arrive, or earlier when a meter
+       command needs the keys ordered before it.
    * - Scoreboard
      - Pairs results with keys and checks them (below).
    * - Watchdog
@@ -79,9 +81,9 @@ Scoreboard checks
      - Result beats are paired with accepted key beats in acceptance order.
        Each lane that carried a key (or a malformed key) must have its eight
        TKEEP bits set, and its TDATA and TUSER are compared field by field
-       with the model's result and route result for that key. TUSER bits
-       63:32 must be zero. An empty lane must have TKEEP, TDATA and TUSER
-       zero.
+       with the model's result, route result and meter result for that key,
+       red drop included. TUSER bits 63:35 must be zero. An empty lane must
+       have TKEEP, TDATA and TUSER zero.
    * - Empty beats
      - A beat whose lanes are all empty is recorded and expects no result
        beat.
@@ -93,7 +95,7 @@ Scoreboard checks
        reset discards them.
    * - Latency
      - A key whose result found the port ready in every cycle from its
-       acceptance on leaves exactly L = 38 cycles after its handshake. Any
+       acceptance on leaves exactly L = 40 cycles after its handshake. Any
        other key leaves no earlier than that.
    * - Version
      - The model registers a commit at its commit point, the cycle in which
@@ -126,6 +128,30 @@ lane's copy of a row, so only that lane's keys fail on it. Each lane counts its
 hits in its own copy of the statistics rows, and a snapshot returns the sums,
 each limited to the counter's maximum, with a flag set when it is set in
 either copy or the sum is above the maximum.
+
+The model meters every result as the Meters section of the interface
+specification gives it (``skmodel/meter.py`` for the arithmetic, clocks and
+profiles, ``skmodel/metering.py`` for the state of each meter). Keys are
+applied in acceptance order, lane 0 before lane 1, with the clocks and
+profiles of their acceptance cycle, and a meter command at b - 40 for a B first
+offered in cycle b. The meter banks are kept only for rows that an injection
+made faulty: a key reads the banks unless an update of its meter lies within
+``METER_WINDOW`` cycles before it, or lane 0 of its beat is on the same meter,
+and the failure, the full row, the repair at two lanes and the reports follow
+from what it decodes. Where the specification leaves the outcome open (when the
+sweep visits or re-bases a row, in which cycle a repair lands and whether it
+writes the full row or the row it finds), the model keeps every possible state
+of that meter. A key whose result differs between them stops the test with
+``ModelError``, and a meter read that differs is accepted in any allowed form
+and narrows the states. A test that injects errors into the meter banks
+therefore clears ``METER_CONTROL.SWEEP`` first.
+
+A plain byte token bucket of the two-rate three-color marker
+(``skmodel/token_bucket.py``), which shares nothing with the meter model, checks
+its colors on random streams at whole-byte rates, which both keep exactly.
+Hand-worked cases cover frames longer than the burst on lagging and leading
+rows, frames of length 0, a 16 MiB burst at a lag of 2^30 and a class change.
+``make test-model-meter`` runs these tests.
 
 The image builder lays out CutSplit trees from the memory image formats of the
 interface specification. Its output is stimulus only. A walker that follows
@@ -756,6 +782,11 @@ test exports its bins, which ``make coverage`` sums.
    * - ``sk.lanes.commit_point``
      - The beat accepted in a commit point's cycle, for a profile commit, a
        route commit and a spill commit, with each lane pattern above.
+   * - ``sk.meter.result``
+     - Metered results that are green, yellow, red, red and dropped, and a
+       key that failed on an uncorrectable meter read.
+   * - ``sk.meter.same_meter``
+     - Both keys of one beat metered by the same meter.
    * - ``sk.lanes.commit_switch``
      - A key whose result a profile, route or spill commit changes, accepted
        at T - 2, T - 1, T and T + 1 in each key lane of a beat with keys in

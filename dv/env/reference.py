@@ -179,7 +179,7 @@ class Reference:
         for item in accept.lanes:
             lanes[item.lane] = (item.key, item.kind == LANE_MALFORMED)
         results = self.model.beat(accept.cycle, lanes)
-        self.sample_meters(accept.cycle, results)
+        self.sample_meters(accept.cycle)
         for item in accept.lanes:
             result = results[item.lane]
             key = item.key
@@ -210,7 +210,7 @@ class Reference:
             raise ModelError(f"no result for a key accepted in cycle {item.cycle}, which the reference never saw")
         return item.expected
 
-    def sample_meters(self, cycle, results):
+    def sample_meters(self, cycle):
         outcomes = self.model.meter_outcomes
         for _, rate_class, outcome in outcomes.values():
             if outcome == FAIL:
