@@ -23,9 +23,13 @@ module sk_lane
     output ecc_report_t                  o_report       [MAX_TREES][TREE_MEMS],
     output ecc_report_t                  o_action_report,
     output logic                         o_init_done,
+    output meter_req_t                   o_meter_req,
+    output meter_class_t                 o_meter_class,
+    input  meter_rsp_t                   i_meter_rsp,
     output logic                         o_push,
     output result_t                      o_result,
     output route_result_t                o_route,
+    output meter_result_t                o_meter,
     output result_events_t               o_events,
     output stats_event_t                 o_stats
 );
@@ -88,7 +92,7 @@ module sk_lane
     end
   end
 
-  // merge, action read and result format
+  // merge, action read, meter request and result format
   logic action_init_done;
   mnt_status_t action_status;
 
@@ -107,9 +111,13 @@ module sk_lane
       .o_mnt_status  (action_status),
       .o_report      (o_action_report),
       .o_init_done   (action_init_done),
+      .o_meter_req   (o_meter_req),
+      .o_meter_class (o_meter_class),
+      .i_meter_rsp   (i_meter_rsp),
       .o_push        (o_push),
       .o_result      (o_result),
       .o_route       (o_route),
+      .o_meter       (o_meter),
       .o_events      (o_events),
       .o_stats       (o_stats)
   );

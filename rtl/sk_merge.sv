@@ -18,9 +18,13 @@ module sk_merge
     output mnt_status_t    o_mnt_status,
     output ecc_report_t    o_report,
     output logic           o_init_done,
+    output meter_req_t     o_meter_req,
+    output meter_class_t   o_meter_class,
+    input  meter_rsp_t     i_meter_rsp,
     output logic           o_push,
     output result_t        o_result,
     output route_result_t  o_route,
+    output meter_result_t  o_meter,
     output result_events_t o_events,
     output stats_event_t   o_stats
 );
@@ -31,7 +35,6 @@ module sk_merge
   localparam int PAIRS = MAX_TREES / 2;
   localparam int STAGE_BEST = STAGE_MERGE + 1;
   localparam int STAGE_READ = STAGE_ACTION + 1;
-  localparam int STAGE_SELECT = STAGE_ACTION + 2;
 
   typedef struct packed {
     logic                 tree_hit;
@@ -155,14 +158,21 @@ module sk_merge
 
   logic read34_nxt;
   logic read34_r;
+  logic meter34_r;
 
   assign read34_nxt = i_line[STAGE_BEST].valid && !i_line[STAGE_BEST].bad_key &&
       winner.tree_hit && !winner.uncorrectable;
 
   // the read enable leaves a flop, so the memory sees no logic ahead of it
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) read34_r <= 1'b0;
-    else read34_r <= read34_nxt;
+    if (!i_rst_n) begin
+      read34_r  <= 1'b0;
+      meter34_r <= 1'b0;
+    end else begin
+      read34_r <= read34_nxt;
+      meter34_r <= i_line[STAGE_BEST].valid && !i_line[STAGE_BEST].bad_key &&
+          (winner.tree_hit || winner.spill_hit) && !winner.uncorrectable;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -197,7 +207,11 @@ module sk_merge
       .o_cmd  (mnt_slot_r)
   );
 
-  // stage 34: action address
+  // stage 34: action address, and the winner to the meter
+  assign o_meter_req.valid = meter34_r;
+  assign o_meter_req.rule_id = winner34_r.rule_id;
+  assign o_meter_req.frame_length = i_line[STAGE_ACTION].key.frame_length;
+
   logic action_read;
   logic [ACTION_ROW_BITS-1:0] action_row;
 
@@ -238,14 +252,20 @@ module sk_merge
   assign o_mnt_status = mnt_status_r;
 
   logic read35_r;
+  logic meter35_r;
   logic [ACTION_ROW_BITS-1:0] row35_r;
   logic [WORD_BITS-1:0] word35_r;
   winner_t winner35_r;
   route_result_t route35_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) read35_r <= 1'b0;
-    else read35_r <= action_read;
+    if (!i_rst_n) begin
+      read35_r  <= 1'b0;
+      meter35_r <= 1'b0;
+    end else begin
+      read35_r  <= action_read;
+      meter35_r <= meter34_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -306,6 +326,31 @@ module sk_merge
 
   assign o_report = report_out_r;
 
+  // stage 35: the winner's corrected class, which the meter takes from flops.
+  // A spill winner carries its own action, and of a read word only the class
+  // is used.
+  // verilator lint_off UNUSEDSIGNAL
+  action_t read_action;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [RATE_CLASS_W-1:0] rate_class;
+  logic metered;
+  meter_class_t meter_class36_r;
+
+  assign read_action = action_t'(action_rdata[word35_r*ACTION_DATA_W+:ACTION_DATA_W]);
+  assign rate_class = winner35_r.spill_hit ? winner35_r.action.rate_class : read_action.rate_class;
+  assign metered = meter35_r && !(read35_r && word_uncorrectable) && rate_class != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meter_class36_r <= '0;
+    end else begin
+      meter_class36_r.metered <= metered;
+      meter_class36_r.rate_class <= metered ? rate_class : '0;
+    end
+  end
+
+  assign o_meter_class = meter_class36_r;
+
   // stage 36: select the word and format the result
   action_t ram_action;
   result_t result;
@@ -359,35 +404,118 @@ module sk_merge
     end
   end
 
-  result_t result_r;
-  route_result_t route_r;
-  result_events_t events_r;
-  stats_event_t stats_r;
+  // stages 37 and 38: the result waits for the meter
+  result_t result37_r;
+  route_result_t route37_r;
+  result_events_t events37_r;
+  logic metered37_r;
+  result_t result38_r;
+  route_result_t route38_r;
+  result_events_t events38_r;
+  logic metered38_r;
+  result_t result39_r;
+  route_result_t route39_r;
+  result_events_t events39_r;
+  logic metered39_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      result_r <= '0;
-      route_r  <= '0;
-      events_r <= '0;
-      stats_r  <= '0;
+      events37_r  <= '0;
+      metered37_r <= 1'b0;
+      events38_r  <= '0;
+      metered38_r <= 1'b0;
+      events39_r  <= '0;
+      metered39_r <= 1'b0;
     end else begin
-      events_r <= events;
-      stats_r.valid <= i_line[STAGE_SELECT].valid && result.hit;
-      if (i_line[STAGE_SELECT].valid) begin
-        result_r <= result;
-        route_r <= route;
-        stats_r.rule_id <= result.rule_id;
-        stats_r.frame_length <= i_line[STAGE_SELECT].key.frame_length;
+      events37_r  <= events;
+      metered37_r <= meter_class36_r.metered;
+      events38_r  <= events37_r;
+      metered38_r <= metered37_r;
+      events39_r  <= events38_r;
+      metered39_r <= metered38_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_line[STAGE_SELECT].valid) begin
+      result37_r <= result;
+      route37_r  <= route;
+    end
+    if (i_line[STAGE_METER_BOUNDS].valid) begin
+      result38_r <= result37_r;
+      route38_r  <= route37_r;
+    end
+    if (i_line[STAGE_METER_LOOP].valid) begin
+      result39_r <= result38_r;
+      route39_r  <= route38_r;
+    end
+  end
+
+  // stage 39: the meter's answer, then into the result queue. A meter row that
+  // was uncorrectable turns a hit into the fail result, so it is no hit for the
+  // statistics and no route result.
+  result_t final_result;
+  route_result_t final_route;
+  meter_result_t final_meter;
+  result_events_t final_events;
+  logic meter_failed;
+
+  assign meter_failed = metered39_r && i_meter_rsp.uncorrectable;
+
+  always_comb begin
+    final_result = result39_r;
+    final_route  = route39_r;
+    final_meter  = '0;
+    final_events = events39_r;
+    if (meter_failed) begin
+      final_result.action = i_line[STAGE_RESULT].fail_action;
+      final_result.err_uncorrectable = 1'b1;
+      final_result.hit = 1'b0;
+      final_result.spill_hit = 1'b0;
+      final_result.rule_id = '0;
+      final_route = '0;
+      final_route.next_hop = i_line[STAGE_RESULT].fail_next_hop;
+      final_events.hit = 1'b0;
+      final_events.spill_hit = 1'b0;
+      final_events.route_hit = 1'b0;
+      final_events.route_miss = 1'b0;
+      final_events.uncorrectable = 1'b1;
+    end else if (metered39_r) begin
+      final_meter.metered = 1'b1;
+      final_meter.color   = i_meter_rsp.color;
+      if (i_meter_rsp.drop) final_result.action.verdict = VERDICT_DROP;
+      final_events.green = i_meter_rsp.color == COLOR_GREEN;
+      final_events.yellow = i_meter_rsp.color == COLOR_YELLOW;
+      final_events.red = i_meter_rsp.color == COLOR_RED;
+    end
+  end
+
+  assign o_push   = i_line[STAGE_RESULT].valid;
+  assign o_result = final_result;
+  assign o_route  = final_route;
+  assign o_meter  = final_meter;
+
+  // The counters and the statistics take their events one cycle after the
+  // push, so that the meter's answer does not travel on to them in its cycle.
+  result_events_t events40_r;
+  stats_event_t   stats40_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events40_r <= '0;
+      stats40_r  <= '0;
+    end else begin
+      events40_r <= final_events;
+      stats40_r.valid <= o_push && final_result.hit;
+      if (o_push) begin
+        stats40_r.rule_id <= final_result.rule_id;
+        stats40_r.frame_length <= i_line[STAGE_RESULT].key.frame_length;
       end
     end
   end
 
-  // stage 37: into the result queue
-  assign o_push   = i_line[STAGE_RESULT].valid;
-  assign o_result = result_r;
-  assign o_route  = route_r;
-  assign o_events = events_r;
-  assign o_stats  = stats_r;
+  assign o_events = events40_r;
+  assign o_stats  = stats40_r;
 
 `ifndef SYNTHESIS
   a_no_read_for_bad_key :
@@ -395,10 +523,12 @@ module sk_merge
       action_read |-> i_line[STAGE_ACTION].valid && !i_line[STAGE_ACTION].bad_key);
 
   a_events_with_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.result == o_push);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.result == $past(o_push));
 
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      o_push
+  ) |-> $onehot(
       {o_events.hit, o_events.miss, o_events.uncorrectable, o_events.bad_key}
   ));
 
@@ -407,7 +537,9 @@ module sk_merge
       o_push && o_result.hit |-> !o_result.err_bad_key && !o_result.err_uncorrectable);
 
   a_stats_on_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stats.valid == (o_push && o_result.hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stats.valid == $past(
+      o_push && o_result.hit
+  ));
 
   a_report_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> $past(read35_r, 2));
@@ -459,22 +591,78 @@ module sk_merge
       o_push && o_route.route_hit |-> i_line[STAGE_RESULT].route);
 
   a_route_events_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      o_push
+  ) |-> $onehot(
       {o_events.route_hit, o_events.route_miss, o_events.uncorrectable, o_events.bad_key}
   ));
 
   a_route_events_with_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_events.route_hit || o_events.route_miss |-> o_push);
+      o_events.route_hit || o_events.route_miss |-> $past(
+      o_push
+  ));
 
   a_route_hit_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_events.route_hit == (o_push && o_route.route_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.route_hit == $past(
+      o_push && o_route.route_hit
+  ));
 
   // the route walk never enters the rule winner
   a_route_not_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_line[STAGE_MERGE].valid && i_line[STAGE_MERGE].route |-> !tree_result[TREES-1].hit);
+
+  // meters
+  a_meter_request_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_meter_req.valid |-> i_line[STAGE_ACTION].valid && !i_line[STAGE_ACTION].bad_key);
+
+  a_meter_request_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) action_read |-> o_meter_req.valid);
+
+  a_meter_class_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_meter_class.metered |-> $past(
+      o_meter_req.valid, 2
+  ) && o_meter_class.rate_class != '0);
+
+  a_meter_class_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_meter_class.metered |-> o_meter_class.rate_class == '0);
+
+  // a final hit of a nonzero class is metered, and nothing else is
+  a_metered_exactly :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_push |-> o_meter.metered == (o_result.hit && o_result.action.rate_class != '0));
+
+  a_unmetered_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_meter.metered |-> o_meter == '0);
+
+  a_meter_color_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      metered39_r |-> i_meter_rsp.color inside {COLOR_GREEN, COLOR_YELLOW, COLOR_RED});
+
+  a_meter_drop_red :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      metered39_r && !i_meter_rsp.uncorrectable && i_meter_rsp.drop |->
+      i_meter_rsp.color == COLOR_RED);
+
+  a_meter_failed_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      meter_failed |-> o_result.err_uncorrectable && !o_result.hit && !o_result.spill_hit &&
+      o_result.rule_id == '0 && o_result.action == i_line[STAGE_RESULT].fail_action);
+
+  a_color_events :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_events.green, o_events.yellow, o_events.red}
+  ) && (o_events.green || o_events.yellow || o_events.red) == $past(
+      o_push && o_meter.metered
+  ));
+
+  a_red_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.red == $past(
+      o_push && o_meter.metered && o_meter.color == COLOR_RED
+  ));
 `endif
 
 endmodule

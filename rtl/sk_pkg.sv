@@ -778,6 +778,9 @@ package sk_pkg;
     logic bad_key;
     logic route_hit;
     logic route_miss;
+    logic green;
+    logic yellow;
+    logic red;
   } result_events_t;
 
   typedef struct packed {
