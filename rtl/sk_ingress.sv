@@ -89,6 +89,13 @@ module sk_ingress
     for (int lane = 0; lane < LANES; lane++) o_keys_accepted += 2'(valid1_r[lane]);
   end
 
+  // the result queue holds every credited beat but the one in its output register
+  if (CREDIT_LIMIT > RESULT_FIFO_DEPTH) begin : g_depth_check
+    $error(
+        "a credit limit of %0d overflows a result queue of %0d", CREDIT_LIMIT, RESULT_FIFO_DEPTH
+    );
+  end
+
   if (LANES < 1 || LANES > MAX_LANES) begin : g_lanes_check
     $error("LANES is %0d, outside 1 to %0d", LANES, MAX_LANES);
   end

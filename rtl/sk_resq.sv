@@ -9,6 +9,7 @@ module sk_resq
     input  logic          [           LANES-1:0] i_keep,
     input  result_t                              i_result    [LANES],
     input  route_result_t                        i_route     [LANES],
+    input  meter_result_t                        i_meter     [LANES],
     output logic                                 o_res_tvalid,
     input  logic                                 i_res_tready,
     output logic          [     LANES*RES_W-1:0] o_res_tdata,
@@ -21,10 +22,17 @@ module sk_resq
   localparam int INDEX_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
+  localparam int SIDEBAND_W = ROUTE_RES_W + METER_RES_W;
+
+  // the sideband is the low part of TUSER
+  typedef struct packed {
+    meter_result_t meter;
+    route_result_t route;
+  } sideband_t;
 
   typedef struct packed {
-    route_result_t route;
-    result_t       result;
+    sideband_t sideband;
+    result_t   result;
   } lane_entry_t;
 
   typedef struct packed {
@@ -50,7 +58,10 @@ module sk_resq
     push_entry.keep = i_keep;
     for (int lane = 0; lane < LANES; lane++) begin
       push_entry.lane[lane] = '0;
-      if (i_keep[lane]) push_entry.lane[lane] = '{route: i_route[lane], result: i_result[lane]};
+      if (i_keep[lane]) begin
+        push_entry.lane[lane].result   = i_result[lane];
+        push_entry.lane[lane].sideband = '{meter: i_meter[lane], route: i_route[lane]};
+      end
     end
   end
 
@@ -72,32 +83,39 @@ module sk_resq
     end
   end
 
-  // entries, one array for each lane
-  // Synthesis builds an array of flops only up to 4,096 bits, and the entries
-  // of both lanes together hold 7,760, so each lane keeps its own array.
+  // entries, two arrays for each lane
+  // Synthesis builds an array of flops only up to 4,096 bits, and one lane's
+  // entries hold 4,200, so the sideband keeps an array of its own.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_entry
     typedef struct packed {
-      logic        keep;
-      lane_entry_t data;
+      logic    keep;
+      result_t result;
     } slot_t;
 
     slot_t slot_r[DEPTH];
+    sideband_t sideband_r[DEPTH];
     slot_t head_slot;
+    sideband_t head_sideband;
 
     always_ff @(posedge i_clk) begin
-      if (store) slot_r[tail_r] <= '{keep: push_entry.keep[lane], data: push_entry.lane[lane]};
+      if (store) begin
+        slot_r[tail_r] <= '{keep: push_entry.keep[lane], result: push_entry.lane[lane].result};
+        sideband_r[tail_r] <= push_entry.lane[lane].sideband;
+      end
     end
 
     // and-or select so that no index past the last entry is read
     always_comb begin
       head_slot = '0;
+      head_sideband = '0;
       for (int index = 0; index < DEPTH; index++) begin
         head_slot |= slot_r[index] & {$bits(slot_t) {head_r == INDEX_W'(index)}};
+        head_sideband |= sideband_r[index] & {$bits(sideband_t) {head_r == INDEX_W'(index)}};
       end
     end
 
     assign head_entry.keep[lane] = head_slot.keep;
-    assign head_entry.lane[lane] = head_slot.data;
+    assign head_entry.lane[lane] = '{sideband: head_sideband, result: head_slot.result};
   end
 
   always_ff @(posedge i_clk) begin
@@ -117,7 +135,7 @@ module sk_resq
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign o_res_tdata[lane*RES_W+:RES_W] = RES_W'(out_data_r.lane[lane].result);
-    assign o_res_tuser[lane*TUSER_W+:TUSER_W] = TUSER_W'(out_data_r.lane[lane].route);
+    assign o_res_tuser[lane*TUSER_W+:TUSER_W] = TUSER_W'(out_data_r.lane[lane].sideband);
     assign o_res_tkeep[lane*RES_KEEP_W+:RES_KEEP_W] = {RES_KEEP_W{out_data_r.keep[lane]}};
   end
 
@@ -157,10 +175,15 @@ module sk_resq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_tvalid |-> o_res_tkeep != '0);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
-    // the upper half of TUSER is reserved
+    // TUSER above the meter result is reserved
     a_tuser_reserved_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_res_tuser[lane*TUSER_W+ROUTE_RES_W+:TUSER_W-ROUTE_RES_W] == '0);
+        o_res_tuser[lane*TUSER_W+SIDEBAND_W+:TUSER_W-SIDEBAND_W] == '0);
+
+    a_color_only_metered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_res_tvalid && !out_data_r.lane[lane].sideband.meter.metered |->
+        out_data_r.lane[lane].sideband.meter.color == COLOR_GREEN);
 
     a_empty_lane_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
