@@ -39,6 +39,20 @@
 #define SK_ACL_STATS_FLAGS           0x0414u
 #define SK_ACL_ROUTE_SELECT(p)       (0x0500u + 4u * (p))
 #define SK_ACL_DEFAULT_NEXT_HOP(p)   (0x0600u + 4u * (p))
+#define SK_ACL_METER_CMD             0x0700u
+#define SK_ACL_METER_CLASS           0x0704u
+#define SK_ACL_METER_PEAK_FINISH     0x0708u
+#define SK_ACL_METER_COMMIT_FINISH   0x070Cu
+#define SK_ACL_METER_APPLY           0x0710u
+#define SK_ACL_METER_CONTROL         0x0714u
+#define SK_ACL_METER_SWEEP           0x0718u
+#define SK_ACL_METER_PEAK_RATE(k)        (0x0800u + 32u * (k))
+#define SK_ACL_METER_COMMIT_RATE(k)      (0x0804u + 32u * (k))
+#define SK_ACL_METER_PEAK_BURST(k)       (0x0808u + 32u * (k))
+#define SK_ACL_METER_COMMIT_BURST(k)     (0x080Cu + 32u * (k))
+#define SK_ACL_METER_PROFILE_CONTROL(k)  (0x0810u + 32u * (k))
+#define SK_ACL_METER_PEAK_CLOCK(k)       (0x0814u + 32u * (k))
+#define SK_ACL_METER_COMMIT_CLOCK(k)     (0x0818u + 32u * (k))
 
 #define SK_ACL_ID_VALUE              0x534B0100u
 
@@ -151,10 +165,14 @@
 #define SK_ACL_COUNT_LOST_REPORTS    10u
 #define SK_ACL_COUNT_ROUTE_HITS      11u
 #define SK_ACL_COUNT_ROUTE_MISSES    12u
+#define SK_ACL_COUNT_GREEN           13u
+#define SK_ACL_COUNT_YELLOW          14u
+#define SK_ACL_COUNT_RED             15u
 
 /* memory ids for error logs and injection */
 #define SK_ACL_MEM_ID(pipeline, local) (((pipeline) & 0x3u) * 16u + ((local) & 0xFu))
 #define SK_ACL_MEM_ID_ACTION         0x40u
+#define SK_ACL_MEM_ID_METER(bank)    (0x48u + ((bank) & 0x3u))
 
 /* scrubbing and error injection */
 #define SK_ACL_SCRUB_CONTROL_WORD(enable, interval) \
@@ -183,5 +201,24 @@
 #define SK_ACL_STATS_STATUS_HELD     (1u << 1)
 #define SK_ACL_STATS_FLAG_PACKETS    (1u << 0)
 #define SK_ACL_STATS_FLAG_BYTES      (1u << 1)
+
+/* meters: commands, profiles and the result sideband */
+#define SK_ACL_METER_OP_READ         0u
+#define SK_ACL_METER_OP_WRITE        1u
+#define SK_ACL_METER_OP_RESET        2u
+#define SK_ACL_METER_CMD_WORD(rule_id, op) \
+  (((rule_id) & 0x7FFFu) | (((op) & 0x3u) << 16))
+#define SK_ACL_METER_CLASS_MASK      0xFu
+#define SK_ACL_METER_CONTROL_SWEEP   (1u << 0)
+#define SK_ACL_METER_PROFILES        16u
+#define SK_ACL_METER_RATE_MASK       0x7FFFFFFFu
+#define SK_ACL_METER_BURST_MASK      0x01FFFFFFu
+#define SK_ACL_METER_RED_DROP        (1u << 0)
+#define SK_ACL_METER_FRACTION_BITS   24u
+#define SK_ACL_TUSER_METERED(v)      (((v) >> 32) & 1u)
+#define SK_ACL_TUSER_COLOR(v)        (((v) >> 33) & 0x3u)
+#define SK_ACL_COLOR_GREEN           0u
+#define SK_ACL_COLOR_YELLOW          1u
+#define SK_ACL_COLOR_RED             2u
 
 #endif

@@ -42,6 +42,7 @@ sk_update.sv
 sk_csr_pkg.sv
 sk_csr_counters.sv
 sk_csr_write.sv
+sk_csr_meter.sv
 sk_csr_read.sv
 sk_csr.sv
 

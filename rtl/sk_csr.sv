@@ -106,7 +106,18 @@ module sk_csr
     input  logic [         31:0] i_snap_packets,
     input  logic [         39:0] i_snap_bytes,
     input  logic [          1:0] i_snap_flags,
-    input  logic                 i_stats_saturated
+    input  logic                 i_stats_saturated,
+
+    output meter_cmd_t                   o_meter_cmd,
+    input  logic                         i_meter_cmd_ready,
+    input  meter_cmd_rsp_t               i_meter_cmd_rsp,
+    output meter_profile_t               o_meter_profiles    [METER_PROFILES],
+    output logic                         o_meter_apply,
+    input  logic                         i_meter_apply_ready,
+    input  logic           [METER_W-1:0] i_meter_peak_clock  [METER_PROFILES],
+    input  logic           [METER_W-1:0] i_meter_commit_clock[METER_PROFILES],
+    output logic                         o_meter_sweep_enable,
+    input  logic           [       31:0] i_meter_sweep_passes
 );
 
   localparam int DATA_W = 32;
@@ -164,6 +175,8 @@ module sk_csr
   logic load_start;
   logic commit_done;
   logic commit_refused;
+  logic meter_start;
+  logic meter_error;
 
   sk_csr_write #(
       .PROFILES    (PROFILES),
@@ -190,6 +203,9 @@ module sk_csr
       .i_bounds_ok      (i_bounds_ok),
       .i_spill_load_ok  (i_spill_load_ok),
       .i_snap_busy      (i_snap_busy),
+      .i_meter_done     (i_meter_cmd_rsp.done),
+      .i_meter_error    (meter_error),
+      .i_apply_ready    (i_meter_apply_ready),
       .o_fire           (write_fire),
       .o_done           (write_done),
       .o_reg            (write_reg),
@@ -200,7 +216,9 @@ module sk_csr
       .o_load_start     (load_start),
       .o_commit_done    (commit_done),
       .o_commit_refused (commit_refused),
-      .o_snap           (o_snap)
+      .o_snap           (o_snap),
+      .o_meter_start    (meter_start),
+      .o_apply          (o_meter_apply)
   );
 
   assign o_snap_rule = write_data[RULE_ID_W-1:0];
@@ -391,6 +409,33 @@ module sk_csr
 
   assign o_irq = irq_r;
 
+  // meter command, profiles and control
+  reg_e meter_read_reg;
+  logic [RATE_CLASS_W-1:0] meter_read_profile;
+  logic [DATA_W-1:0] meter_read_data;
+
+  sk_csr_meter u_meter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_port_write  (port_write),
+      .i_port_word   (port_word),
+      .i_port_data   (i_csr_wdata),
+      .i_cmd_start   (meter_start),
+      .i_cmd_data    (write_data),
+      .o_cmd         (o_meter_cmd),
+      .i_cmd_ready   (i_meter_cmd_ready),
+      .i_cmd_rsp     (i_meter_cmd_rsp),
+      .o_cmd_error   (meter_error),
+      .o_profiles    (o_meter_profiles),
+      .i_peak_clock  (i_meter_peak_clock),
+      .i_commit_clock(i_meter_commit_clock),
+      .o_sweep_enable(o_meter_sweep_enable),
+      .i_sweep_passes(i_meter_sweep_passes),
+      .i_read_reg    (meter_read_reg),
+      .i_read_profile(meter_read_profile),
+      .o_read_data   (meter_read_data)
+  );
+
   // event counters
   logic [CSR_COUNTER_INDEX_W-1:0] counter_select;
   logic [DATA_W-1:0] counter_value;
@@ -441,6 +486,8 @@ module sk_csr
       .o_default_select     (o_default_select),
       .o_stage_select       (read_stage_index),
       .o_counter_select     (counter_select),
+      .o_meter_reg          (meter_read_reg),
+      .o_meter_profile      (meter_read_profile),
       .o_ue_pop             (o_ue_pop),
       .i_init_done          (i_init_done),
       .i_update_idle        (i_update_idle),
@@ -490,7 +537,8 @@ module sk_csr
       .i_snap_valid         (i_snap_valid),
       .i_snap_packets       (i_snap_packets),
       .i_snap_bytes         (i_snap_bytes),
-      .i_snap_flags         (i_snap_flags)
+      .i_snap_flags         (i_snap_flags),
+      .i_meter_data         (meter_read_data)
   );
 
   // protection bits and the epoch are not shown, and only the low word bits index
@@ -509,7 +557,7 @@ module sk_csr
   assert property (commit_done |=> !(o_desc_write.valid || o_default_write.valid ||
       o_fail_write.valid || o_commit_req.valid || o_bounds_write.valid || o_spill_load.valid ||
       o_spill_disarm.valid || o_inject || o_snap || o_route_select_write.valid ||
-      o_next_hop_write.valid || o_fail_hop_write.valid));
+      o_next_hop_write.valid || o_fail_hop_write.valid || meter_start || o_meter_apply));
 
   a_one_command :
   assert property ($onehot0(
@@ -525,7 +573,9 @@ module sk_csr
         o_spill_load.valid,
         o_spill_disarm.valid,
         o_inject,
-        o_snap
+        o_snap,
+        meter_start,
+        o_meter_apply
       }
   ));
 

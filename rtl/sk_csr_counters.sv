@@ -34,6 +34,9 @@ module sk_csr_counters
       lane_event[COUNT_BAD_KEYS][lane] = i_events[lane].bad_key;
       lane_event[COUNT_ROUTE_HITS][lane] = i_events[lane].route_hit;
       lane_event[COUNT_ROUTE_MISSES][lane] = i_events[lane].route_miss;
+      lane_event[COUNT_GREEN][lane] = i_events[lane].green;
+      lane_event[COUNT_YELLOW][lane] = i_events[lane].yellow;
+      lane_event[COUNT_RED][lane] = i_events[lane].red;
     end
     lane_event[COUNT_CORRECTED][0] = i_corrected;
     lane_event[COUNT_IMAGE_ERRORS][0] = i_image_error;

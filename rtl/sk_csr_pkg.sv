@@ -7,6 +7,10 @@ package sk_csr_pkg;
   localparam int CSR_STAGE_INDEX_W = $clog2(SPILL_STAGE_WORDS);
   localparam int CSR_COUNTER_INDEX_W = 4;
 
+  // meter profile k at word CSR_METER_PROFILE / 4 + 8 k + field, for k from 1
+  localparam int CSR_METER_FIELD_W = $clog2(CSR_METER_PROFILE_STRIDE / 4);
+  localparam int CSR_METER_BLOCK_LSB = CSR_METER_FIELD_W + RATE_CLASS_W;
+
   // ROUTE_SELECT fields
   localparam int CSR_IPV4_TABLE_LSB = 0;
   localparam int CSR_IPV4_ENABLE_BIT = 7;
@@ -52,7 +56,21 @@ package sk_csr_pkg;
     REG_STATS_BYTES_HI,
     REG_STATS_FLAGS,
     REG_ROUTE_SELECT,
-    REG_DEFAULT_NEXT_HOP
+    REG_DEFAULT_NEXT_HOP,
+    REG_METER_CMD,
+    REG_METER_CLASS,
+    REG_METER_PEAK_FINISH,
+    REG_METER_COMMIT_FINISH,
+    REG_METER_APPLY,
+    REG_METER_CONTROL,
+    REG_METER_SWEEP,
+    REG_METER_PEAK_RATE,
+    REG_METER_COMMIT_RATE,
+    REG_METER_PEAK_BURST,
+    REG_METER_COMMIT_BURST,
+    REG_METER_PROFILE_CONTROL,
+    REG_METER_PEAK_CLOCK,
+    REG_METER_COMMIT_CLOCK
   } reg_e;
 
   // register map, decoded on the word address
@@ -64,6 +82,15 @@ package sk_csr_pkg;
   function automatic logic profile_word_is(logic [CSR_WORD_W-1:0] word,
                                            logic [CSR_ADDR_W-1:0] offset);
     return (word >> PROFILE_W) == (CSR_WORD_W'(offset >> CSR_WORD_LSB) >> PROFILE_W);
+  endfunction
+
+  // a field of profiles 1 to 15; profile 0 and the last word of each block are unmapped
+  function automatic logic meter_field_is(logic [CSR_WORD_W-1:0] word,
+                                          logic [CSR_ADDR_W-1:0] offset);
+    return (word >> CSR_METER_BLOCK_LSB) ==
+        (CSR_WORD_W'(CSR_METER_PROFILE >> CSR_WORD_LSB) >> CSR_METER_BLOCK_LSB) &&
+        word[CSR_METER_FIELD_W+:RATE_CLASS_W] != '0 &&
+        word[CSR_METER_FIELD_W-1:0] == CSR_METER_FIELD_W'(offset >> CSR_WORD_LSB);
   endfunction
 
   function automatic logic counter_mapped(logic [CSR_COUNTER_INDEX_W-1:0] index);
@@ -120,6 +147,20 @@ package sk_csr_pkg;
     if (word_is(word, CSR_STATS_FLAGS)) register = REG_STATS_FLAGS;
     if (profile_word_is(word, CSR_ROUTE_SELECT)) register = REG_ROUTE_SELECT;
     if (profile_word_is(word, CSR_DEFAULT_NEXT_HOP)) register = REG_DEFAULT_NEXT_HOP;
+    if (word_is(word, CSR_METER_CMD)) register = REG_METER_CMD;
+    if (word_is(word, CSR_METER_CLASS)) register = REG_METER_CLASS;
+    if (word_is(word, CSR_METER_PEAK_FINISH)) register = REG_METER_PEAK_FINISH;
+    if (word_is(word, CSR_METER_COMMIT_FINISH)) register = REG_METER_COMMIT_FINISH;
+    if (word_is(word, CSR_METER_APPLY)) register = REG_METER_APPLY;
+    if (word_is(word, CSR_METER_CONTROL)) register = REG_METER_CONTROL;
+    if (word_is(word, CSR_METER_SWEEP)) register = REG_METER_SWEEP;
+    if (meter_field_is(word, CSR_METER_PEAK_RATE)) register = REG_METER_PEAK_RATE;
+    if (meter_field_is(word, CSR_METER_COMMIT_RATE)) register = REG_METER_COMMIT_RATE;
+    if (meter_field_is(word, CSR_METER_PEAK_BURST)) register = REG_METER_PEAK_BURST;
+    if (meter_field_is(word, CSR_METER_COMMIT_BURST)) register = REG_METER_COMMIT_BURST;
+    if (meter_field_is(word, CSR_METER_PROFILE_CONTROL)) register = REG_METER_PROFILE_CONTROL;
+    if (meter_field_is(word, CSR_METER_PEAK_CLOCK)) register = REG_METER_PEAK_CLOCK;
+    if (meter_field_is(word, CSR_METER_COMMIT_CLOCK)) register = REG_METER_COMMIT_CLOCK;
     return register;
   endfunction
 
@@ -147,12 +188,13 @@ package sk_csr_pkg;
                             REG_REGION_STATE, REG_SPILL_STATE, REG_COUNTER, REG_SCRUB_PASSES,
                             REG_CORR_LAST, REG_UE_LOG, REG_UE_LOG_STATUS, REG_STATS_STATUS,
                             REG_STATS_PACKETS, REG_STATS_BYTES_LO, REG_STATS_BYTES_HI,
-                            REG_STATS_FLAGS};
+                            REG_STATS_FLAGS, REG_METER_SWEEP, REG_METER_PEAK_CLOCK,
+                            REG_METER_COMMIT_CLOCK};
   endfunction
 
   function automatic logic write_only(reg_e register);
     return register inside {REG_COMMIT, REG_DESC_WRITE, REG_SPILL_LOAD, REG_SPILL_DISARM,
-                            REG_STATS_CMD};
+                            REG_STATS_CMD, REG_METER_CMD, REG_METER_APPLY};
   endfunction
 
 endpackage

@@ -25,6 +25,8 @@ module sk_csr_read
     output logic [          PROFILE_W-1:0] o_default_select,
     output logic [  CSR_STAGE_INDEX_W-1:0] o_stage_select,
     output logic [CSR_COUNTER_INDEX_W-1:0] o_counter_select,
+    output reg_e                           o_meter_reg,
+    output logic [       RATE_CLASS_W-1:0] o_meter_profile,
     output logic                           o_ue_pop,
 
     input logic i_init_done,
@@ -75,7 +77,8 @@ module sk_csr_read
     input logic i_snap_valid,
     input logic [31:0] i_snap_packets,
     input logic [39:0] i_snap_bytes,
-    input logic [1:0] i_snap_flags
+    input logic [1:0] i_snap_flags,
+    input logic [31:0] i_meter_data
 );
 
   localparam int DATA_W = 32;
@@ -156,6 +159,8 @@ module sk_csr_read
   assign o_default_select = sample_word_r[0+:PROFILE_W];
   assign o_stage_select = sample_word_r[0+:CSR_STAGE_INDEX_W];
   assign o_counter_select = sample_word_r[0+:CSR_COUNTER_INDEX_W];
+  assign o_meter_reg = sample_reg_r;
+  assign o_meter_profile = sample_word_r[CSR_METER_FIELD_W+:RATE_CLASS_W];
 
   // the log head is taken into the read data in the cycle it is popped
   assign o_ue_pop = sample_valid_r && sample_reg_r == REG_UE_LOG;
@@ -276,6 +281,11 @@ module sk_csr_read
       REG_STATS_BYTES_LO: read_data = i_snap_bytes[DATA_W-1:0];
       REG_STATS_BYTES_HI: read_data[BYTES_HIGH_W-1:0] = i_snap_bytes[DATA_W+:BYTES_HIGH_W];
       REG_STATS_FLAGS: read_data[FLAGS_W-1:0] = i_snap_flags;
+      REG_METER_CLASS, REG_METER_PEAK_FINISH, REG_METER_COMMIT_FINISH, REG_METER_CONTROL,
+      REG_METER_SWEEP, REG_METER_PEAK_RATE, REG_METER_COMMIT_RATE, REG_METER_PEAK_BURST,
+      REG_METER_COMMIT_BURST, REG_METER_PROFILE_CONTROL, REG_METER_PEAK_CLOCK,
+      REG_METER_COMMIT_CLOCK:
+      read_data = i_meter_data;
       default: begin
         if (write_only(sample_reg_r)) read_resp = RESP_SLVERR;
       end

@@ -28,6 +28,9 @@ module sk_csr_write
     input logic        i_bounds_ok,
     input logic        i_spill_load_ok,
     input logic        i_snap_busy,
+    input logic        i_meter_done,
+    input logic        i_meter_error,
+    input logic        i_apply_ready,
 
     output logic                  o_fire,
     output logic                  o_done,
@@ -39,13 +42,17 @@ module sk_csr_write
     output logic                  o_load_start,
     output logic                  o_commit_done,
     output logic                  o_commit_refused,
-    output logic                  o_snap
+    output logic                  o_snap,
+    output logic                  o_meter_start,
+    output logic                  o_apply
 );
 
   localparam int DATA_W = 32;
   localparam int STROBE_W = DATA_W / 8;
   localparam int RESP_W = 2;
   localparam int TREE_LSB = 8;
+  localparam int METER_OP_LSB = 16;
+  localparam logic [1:0] METER_OP_UNUSED = 2'd3;
 
   function automatic logic profile_in_range(logic [PROFILE_W-1:0] profile);
     return 32'(profile) < PROFILES;
@@ -70,6 +77,8 @@ module sk_csr_write
   logic commit_wait_r;
   logic bounds_wait_r;
   logic stats_wait_r;
+  logic meter_wait_r;
+  logic apply_wait_r;
 
   // write taken at the handshake, decoded in the next cycle
   logic write_valid_r;
@@ -84,6 +93,8 @@ module sk_csr_write
   logic commit_wait;
   logic bounds_wait;
   logic stats_wait;
+  logic meter_wait;
+  logic apply_wait;
   logic commit_done;
   logic commit_refused;
   logic [RESP_W-1:0] commit_resp;
@@ -150,6 +161,16 @@ module sk_csr_write
           write_immediate = !write_accept;
           write_resp = write_accept ? RESP_OKAY : RESP_SLVERR;
         end
+        REG_METER_CMD: begin
+          write_accept = 32'(write_data_r[RULE_ID_W-1:0]) < RULES &&
+              write_data_r[METER_OP_LSB+:$bits(meter_op_e)] != METER_OP_UNUSED;
+          write_immediate = !write_accept;
+          write_resp = write_accept ? RESP_OKAY : RESP_SLVERR;
+        end
+        REG_METER_APPLY: begin
+          write_accept = 1'b1;
+          write_immediate = 1'b0;
+        end
         default: write_accept = 1'b1;
       endcase
     end
@@ -162,6 +183,8 @@ module sk_csr_write
   logic bounds_start;
   logic load_start;
   logic stats_start;
+  logic meter_start;
+  logic apply_start;
 
   assign write_done = write_valid_r && write_accept;
   assign write_response = write_valid_r && write_immediate;
@@ -169,11 +192,19 @@ module sk_csr_write
   assign bounds_start = write_done && write_reg == REG_REGION_BOUNDS;
   assign load_start = write_done && write_reg == REG_SPILL_LOAD;
   assign stats_start = write_done && write_reg == REG_STATS_CMD;
+  assign meter_start = write_done && write_reg == REG_METER_CMD;
+  assign apply_start = write_done && write_reg == REG_METER_APPLY;
 
   // a command in the decode cycle already counts as waiting
   assign commit_wait = commit_wait_r || commit_start;
   assign bounds_wait = bounds_wait_r || bounds_start;
   assign stats_wait = stats_wait_r || stats_start;
+  assign meter_wait = meter_wait_r || meter_start;
+  assign apply_wait = apply_wait_r || apply_start;
+
+  // The apply pulse leaves flops, so that it reaches the meter's profile
+  // registers without the decode ahead of it.
+  assign o_apply = apply_wait_r && i_apply_ready;
 
   // A snapshot command waits here while the previous one is still running, so
   // later writes queue behind it and execute in order.
@@ -192,7 +223,7 @@ module sk_csr_write
 
   // write handshake, AW and W together, only when the decode cycle cannot stall
   assign write_slot_free = !commit_wait && !bounds_wait && !load_start && !stats_wait &&
-      (!b_pending || i_csr_bready);
+      !meter_wait && !apply_wait && (!b_pending || i_csr_bready);
   assign o_csr_awready = i_rst_n && i_csr_awvalid && i_csr_wvalid && write_slot_free;
   assign o_csr_wready = o_csr_awready;
   assign write_fire = o_csr_awready;
@@ -221,6 +252,8 @@ module sk_csr_write
   logic commit_wait_nxt;
   logic bounds_wait_nxt;
   logic stats_wait_nxt;
+  logic meter_wait_nxt;
+  logic apply_wait_nxt;
 
   always_comb begin
     bvalid_nxt = (b_pending || commit_done) && !i_csr_bready;
@@ -228,6 +261,8 @@ module sk_csr_write
     commit_wait_nxt = commit_wait && !i_commit_rsp.valid;
     bounds_wait_nxt = bounds_wait && !i_bounds_done;
     stats_wait_nxt = stats_wait && i_snap_busy;
+    meter_wait_nxt = meter_wait && !i_meter_done;
+    apply_wait_nxt = apply_wait && !o_apply;
 
     if (bounds_wait && i_bounds_done) begin
       bvalid_nxt = 1'b1;
@@ -244,6 +279,17 @@ module sk_csr_write
       bvalid_nxt = 1'b1;
       bresp_nxt  = RESP_OKAY;
     end
+
+    // a meter command answers one cycle after it executes, an apply with its pulse
+    if (meter_wait && i_meter_done) begin
+      bvalid_nxt = 1'b1;
+      bresp_nxt  = i_meter_error ? RESP_SLVERR : RESP_OKAY;
+    end
+
+    if (o_apply) begin
+      bvalid_nxt = 1'b1;
+      bresp_nxt  = RESP_OKAY;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -253,12 +299,16 @@ module sk_csr_write
       commit_wait_r <= 1'b0;
       bounds_wait_r <= 1'b0;
       stats_wait_r <= 1'b0;
+      meter_wait_r <= 1'b0;
+      apply_wait_r <= 1'b0;
     end else begin
       bvalid_r <= bvalid_nxt;
       bresp_r <= bresp_nxt;
       commit_wait_r <= commit_wait_nxt;
       bounds_wait_r <= bounds_wait_nxt;
       stats_wait_r <= stats_wait_nxt;
+      meter_wait_r <= meter_wait_nxt;
+      apply_wait_r <= apply_wait_nxt;
     end
   end
 
@@ -272,6 +322,7 @@ module sk_csr_write
   assign o_load_start = load_start;
   assign o_commit_done = commit_done;
   assign o_commit_refused = commit_refused;
+  assign o_meter_start = meter_start;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -283,11 +334,13 @@ module sk_csr_write
   assert property (o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(o_csr_bresp));
 
   a_one_b_outstanding :
-  assert property ($onehot0({b_pending, commit_wait, bounds_wait, load_start, stats_wait}));
+  assert property ($onehot0(
+      {b_pending, commit_wait, bounds_wait, load_start, stats_wait, meter_wait, apply_wait}
+  ));
 
   a_decode_never_stalls :
   assert property (write_valid_r |-> !bvalid_r && !commit_wait_r && !bounds_wait_r &&
-      !stats_wait_r);
+      !stats_wait_r && !meter_wait_r && !apply_wait_r);
 
   a_snap_waits :
   assert property (stats_wait |-> !o_csr_awready);
@@ -300,6 +353,22 @@ module sk_csr_write
 
   a_bounds_done_expected :
   assert property (i_bounds_done |-> bounds_wait_r);
+
+  // meter commands and applies hold every later write
+  a_meter_waits :
+  assert property (meter_wait || apply_wait |-> !o_csr_awready);
+
+  a_meter_data_held :
+  assert property (meter_wait_r || apply_wait_r |-> $stable(write_data_r));
+
+  a_meter_done_expected :
+  assert property (i_meter_done |-> meter_wait_r);
+
+  a_apply_b_next :
+  assert property (o_apply |=> o_csr_bvalid && o_csr_bresp == RESP_OKAY);
+
+  a_apply_once :
+  assert property (o_apply |=> !apply_wait_r);
 
   // commits, with B at most 8 cycles after the handshake
   a_commit_b_in_time :

@@ -1,4 +1,4 @@
-CSR_FILES := rtl/sk_pkg.sv rtl/sk_csr_pkg.sv rtl/sk_csr_counters.sv rtl/sk_csr_write.sv \
+CSR_FILES := rtl/sk_pkg.sv rtl/sk_csr_pkg.sv rtl/sk_csr_counters.sv rtl/sk_csr_write.sv rtl/sk_csr_meter.sv \
 	rtl/sk_csr_read.sv rtl/sk_csr.sv dv/unit/csr/sk_csr_tb.sv
 
 define csr_test
