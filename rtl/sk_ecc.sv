@@ -6,7 +6,8 @@ module sk_ecc
     parameter  int RULES     = 32768,
     parameter  int LANES     = 1,
     localparam int MEMS      = MNT_MEMS,
-    localparam int LOST_W    = $clog2((LANES + 1) * MEMS + 1)
+    localparam int BANKS     = meter_banks(LANES),
+    localparam int LOST_W    = $clog2(ecc_reports(LANES) + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,12 +16,16 @@ module sk_ecc
     input ecc_report_t i_report       [LANES][MAX_TREES][TREE_MEMS],
     input ecc_report_t i_action_report[LANES],
 
+    // meter bank reports
+    input meter_report_t i_meter_report[BANKS],
+
     // maintenance network
-    input  mnt_joined_t i_mnt_status [MEMS],
+    input  mnt_joined_t i_mnt_status     [MEMS],
     output scrub_cmd_t  o_scrub_cmd,
     input  logic        i_scrub_ready,
     output inj_arm_t    o_inj_arm,
     input  logic        i_inj_taken,
+    input  logic        i_meter_inj_taken,
 
     // scrubber control
     input  logic        i_scrub_enable,
@@ -113,6 +118,7 @@ module sk_ecc
       .i_key_report      (key_report),
       .i_scrub_report    (scrub_report),
       .i_scrub_lane      (scrub_lane),
+      .i_meter_report    (i_meter_report),
       .o_repair_valid    (repair_valid),
       .o_repair_mem_id   (repair_mem_id),
       .o_repair_row      (repair_row),
@@ -135,7 +141,7 @@ module sk_ecc
       .o_lost_count      (o_lost_count)
   );
 
-  // injection, armed until an image row to its memory takes it
+  // injection, armed until an image row or a meter command takes it
   inj_arm_t inj_arm_r;
 
   // a new command wins over a row that takes the old one in the same cycle
@@ -149,7 +155,7 @@ module sk_ecc
       inj_arm_r.pos0 <= i_inject_pos0;
       inj_arm_r.pos1 <= i_inject_pos1;
       inj_arm_r.lane <= (LANES > 1) ? i_inject_lane : '0;
-    end else if (i_inj_taken) begin
+    end else if (i_inj_taken || i_meter_inj_taken) begin
       inj_arm_r.armed <= 1'b0;
     end
   end
@@ -166,8 +172,17 @@ module sk_ecc
       int'(inj_arm_r.mem_id), TREES, LEAF_SIZE
   ));
 
+  a_meter_taken_when_armed :
+  assert property (disable iff (!i_rst_n) i_meter_inj_taken |-> inj_arm_r.armed && meter_bank_exists(
+      int'(inj_arm_r.mem_id), LANES
+  ));
+
+  a_one_taker :
+  assert property (disable iff (!i_rst_n) !(i_inj_taken && i_meter_inj_taken));
+
   a_disarm_on_taken :
-  assert property (disable iff (!i_rst_n) i_inj_taken && !i_inject |=> !inj_arm_r.armed);
+  assert property (disable iff (!i_rst_n)
+      (i_inj_taken || i_meter_inj_taken) && !i_inject |=> !inj_arm_r.armed);
 
   a_new_command_wins :
   assert property (disable iff (!i_rst_n) i_inject |=> inj_arm_r.armed == $past(i_inject_arm));

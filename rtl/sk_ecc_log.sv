@@ -5,54 +5,57 @@ module sk_ecc_log
     parameter  int LEAF_SIZE = 8,
     parameter  int LANES     = 1,
     localparam int MEMS      = MNT_MEMS,
-    localparam int LOST_W    = $clog2((LANES + 1) * MEMS + 1)
+    localparam int BANKS     = meter_banks(LANES),
+    localparam int LOST_W    = $clog2(ecc_reports(LANES) + 1)
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // the memory ID of a report is its index here
     // verilator lint_off UNUSEDSIGNAL
-    input  ecc_report_t                i_key_report      [LANES][MEMS],
-    input  ecc_report_t                i_scrub_report    [ MEMS],
+    input  ecc_report_t                  i_key_report      [LANES][MEMS],
+    input  ecc_report_t                  i_scrub_report    [ MEMS],
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [  LANE_W-1:0] i_scrub_lane      [ MEMS],
-    output logic                       o_repair_valid,
-    output logic        [MEM_ID_W-1:0] o_repair_mem_id,
-    output logic        [   ROW_W-1:0] o_repair_row,
-    output logic                       o_corrected,
-    output logic                       o_corr_last_valid,
-    output logic        [MEM_ID_W-1:0] o_corr_last_mem_id,
-    output logic        [   ROW_W-1:0] o_corr_last_row,
-    output logic        [  LANE_W-1:0] o_corr_last_lane,
-    input  logic                       i_ue_pop,
-    output logic                       o_ue_head_valid,
-    output logic                       o_ue_head_scrub,
-    output logic        [MEM_ID_W-1:0] o_ue_head_mem_id,
-    output logic        [   ROW_W-1:0] o_ue_head_row,
-    output logic        [  LANE_W-1:0] o_ue_head_lane,
-    output logic        [         3:0] o_ue_count,
-    output logic        [        15:0] o_ue_lost,
-    output logic                       o_uncorrectable,
-    output logic                       o_log_overflow,
-    output logic                       o_lost_report,
-    output logic        [  LOST_W-1:0] o_lost_count
+    input  logic          [  LANE_W-1:0] i_scrub_lane      [ MEMS],
+    input  meter_report_t                i_meter_report    [BANKS],
+    output logic                         o_repair_valid,
+    output logic          [MEM_ID_W-1:0] o_repair_mem_id,
+    output logic          [   ROW_W-1:0] o_repair_row,
+    output logic                         o_corrected,
+    output logic                         o_corr_last_valid,
+    output logic          [MEM_ID_W-1:0] o_corr_last_mem_id,
+    output logic          [   ROW_W-1:0] o_corr_last_row,
+    output logic          [  LANE_W-1:0] o_corr_last_lane,
+    input  logic                         i_ue_pop,
+    output logic                         o_ue_head_valid,
+    output logic                         o_ue_head_scrub,
+    output logic          [MEM_ID_W-1:0] o_ue_head_mem_id,
+    output logic          [   ROW_W-1:0] o_ue_head_row,
+    output logic          [  LANE_W-1:0] o_ue_head_lane,
+    output logic          [         3:0] o_ue_count,
+    output logic          [        15:0] o_ue_lost,
+    output logic                         o_uncorrectable,
+    output logic                         o_log_overflow,
+    output logic                         o_lost_report,
+    output logic          [  LOST_W-1:0] o_lost_count
 );
 
   localparam int LOG_DEPTH = 8;
   localparam int ENTRY_W = 1 + LANE_W + MEM_ID_W + ROW_W;
   localparam int CLASH_W = $clog2(LANES + 1);
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+  localparam int IDS = ECC_IDS;
 
   // stage 1: one report per memory, uncorrectable first, then key reads by
-  // lane, then the scrub report
-  logic [MEMS-1:0] report_valid_r;
-  logic [MEMS-1:0] report_uncorrectable_r;
-  logic [MEMS-1:0] report_scrub_r;
-  logic [CLASH_W-1:0] report_clash_r[MEMS];
-  logic [LANE_W-1:0] report_lane_r[MEMS];
-  logic [ROW_W-1:0] report_row_r[MEMS];
+  // lane, then the scrub report. A meter bank sends at most one report a cycle.
+  logic [IDS-1:0] report_valid_r;
+  logic [IDS-1:0] report_uncorrectable_r;
+  logic [IDS-1:0] report_scrub_r;
+  logic [CLASH_W-1:0] report_clash_r[IDS];
+  logic [LANE_W-1:0] report_lane_r[IDS];
+  logic [ROW_W-1:0] report_row_r[IDS];
 
-  for (genvar index = 0; index < MEMS; index++) begin : g_merge
-    if (mnt_mem_exists(index, TREES, LEAF_SIZE)) begin : g_on
+  for (genvar index = 0; index < IDS; index++) begin : g_merge
+    if (index < MEMS && mnt_mem_exists(index, TREES, LEAF_SIZE)) begin : g_on
       localparam int SOURCES = LANES + 1;
 
       logic [SOURCES-1:0] source_valid;
@@ -113,6 +116,28 @@ module sk_ecc_log
         report_row_r[index]  <= pick_row;
         report_lane_r[index] <= pick_lane;
       end
+    end else if (meter_bank_exists(index, LANES)) begin : g_meter
+      localparam int BANK = index - int'(MEM_ID_METER);
+
+      // bank 2 w + r is read by lane r
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          report_valid_r[index] <= 1'b0;
+          report_uncorrectable_r[index] <= 1'b0;
+          report_scrub_r[index] <= 1'b0;
+        end else begin
+          report_valid_r[index] <= i_meter_report[BANK].valid;
+          report_uncorrectable_r[index] <= i_meter_report[BANK].uncorrectable;
+          report_scrub_r[index] <= i_meter_report[BANK].sweep;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        report_row_r[index] <= ROW_W'(i_meter_report[BANK].row);
+      end
+
+      assign report_clash_r[index] = '0;
+      assign report_lane_r[index]  = LANE_W'(BANK % MAX_LANES);
     end else begin : g_off
       assign report_valid_r[index] = 1'b0;
       assign report_uncorrectable_r[index] = 1'b0;
@@ -124,10 +149,11 @@ module sk_ecc_log
   end
 
   // stage 2: lowest memory ID among the uncorrectable reports, else among the corrected
-  logic [MEMS-1:0] uncorrectable_valid;
-  logic [MEMS-1:0] candidates;
-  logic [MEMS-1:0] pick;
+  logic [IDS-1:0] uncorrectable_valid;
+  logic [IDS-1:0] candidates;
+  logic [IDS-1:0] pick;
   logic pick_scrub;
+  logic pick_meter;
   logic [LANE_W-1:0] pick_lane;
   logic [ROW_W-1:0] pick_row;
   logic [MEM_ID_W-1:0] pick_mem_id;
@@ -135,16 +161,18 @@ module sk_ecc_log
 
   assign uncorrectable_valid = report_valid_r & report_uncorrectable_r;
   assign candidates = (|uncorrectable_valid) ? uncorrectable_valid : report_valid_r;
-  assign pick = MEMS'(lowest_one(PICK_W'(candidates)));
+  assign pick = IDS'(lowest_one(PICK_W'(candidates)));
 
   always_comb begin
     pick_scrub = 1'b0;
+    pick_meter = 1'b0;
     pick_lane = '0;
     pick_row = '0;
     pick_mem_id = '0;
     reports = '0;
-    for (int index = 0; index < MEMS; index++) begin
+    for (int index = 0; index < IDS; index++) begin
       pick_scrub |= pick[index] && report_scrub_r[index];
+      pick_meter |= pick[index] && index >= MEMS;
       pick_lane |= report_lane_r[index] & {LANE_W{pick[index]}};
       pick_row |= report_row_r[index] & {ROW_W{pick[index]}};
       pick_mem_id |= MEM_ID_W'(index) & {MEM_ID_W{pick[index]}};
@@ -155,6 +183,7 @@ module sk_ecc_log
   logic winner_valid_r;
   logic winner_uncorrectable_r;
   logic winner_scrub_r;
+  logic winner_meter_r;
   logic [LANE_W-1:0] winner_lane_r;
   logic [MEM_ID_W-1:0] winner_mem_id_r;
   logic [ROW_W-1:0] winner_row_r;
@@ -174,6 +203,7 @@ module sk_ecc_log
 
   always_ff @(posedge i_clk) begin
     winner_scrub_r  <= pick_scrub;
+    winner_meter_r  <= pick_meter;
     winner_lane_r   <= pick_lane;
     winner_mem_id_r <= pick_mem_id;
     winner_row_r    <= pick_row;
@@ -205,8 +235,9 @@ module sk_ecc_log
       repair_valid_r <= 1'b0;
     end else begin
       corrected_r <= winner_corrected && !repeat_last;
-      // a scrub read writes its own correction back, so only key reads queue a repair
-      repair_valid_r <= winner_corrected && !winner_scrub_r;
+      // A scrub read writes its own correction back, so only key reads queue a
+      // repair. The meter writes back every row that a key reads.
+      repair_valid_r <= winner_corrected && !winner_scrub_r && !winner_meter_r;
       if (winner_corrected && !repeat_last) begin
         corr_last_valid_r <= 1'b1;
         corr_last_lane_r <= winner_lane_r;
@@ -294,6 +325,10 @@ module sk_ecc_log
 
   assign o_lost_count = lost_count_r;
 
+  if (IDS > PICK_W) begin : g_ids_check
+    $error("%0d report IDs do not fit the %0d-bit pick", IDS, PICK_W);
+  end
+
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
@@ -323,6 +358,15 @@ module sk_ecc_log
     end
   end
 
+  a_repair_not_meter :
+  assert property (disable iff (!i_rst_n) o_repair_valid |-> 32'(o_repair_mem_id) < MEMS);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_meter_check
+    a_meter_bank :
+    assert property (disable iff (!i_rst_n)
+        i_meter_report[bank].valid |-> i_meter_report[bank].bank == METER_BANK_W'(bank));
+  end
+
   a_pick_onehot :
   assert property (disable iff (!i_rst_n) $onehot0(pick) && ((|pick) == (|report_valid_r)));
 
@@ -332,13 +376,13 @@ module sk_ecc_log
 
   a_repair_from_key_read :
   assert property (disable iff (!i_rst_n) o_repair_valid |-> $past(
-      winner_corrected && !winner_scrub_r
+      winner_corrected && !winner_scrub_r && !winner_meter_r
   ));
 
   int clashes;
   always_comb begin
     clashes = 0;
-    for (int index = 0; index < MEMS; index++) clashes += int'(report_clash_r[index]);
+    for (int index = 0; index < IDS; index++) clashes += int'(report_clash_r[index]);
   end
 
   a_every_report_accounted :

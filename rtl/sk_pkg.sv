@@ -630,6 +630,19 @@ package sk_pkg;
     return present;
   endfunction
 
+  // error reports by memory ID: the memories of the network, then the meter banks
+  localparam int ECC_IDS = int'(MEM_ID_METER) + MAX_LANES * MAX_LANES;
+
+  function automatic logic meter_bank_exists(int index, int lanes);
+    return index >= int'(MEM_ID_METER) && index - int'(MEM_ID_METER) < meter_banks(lanes);
+  endfunction
+
+  // reports that can arrive in one cycle: a key read of every copy and a scrub
+  // read of every memory, and one from each meter bank
+  function automatic int ecc_reports(int lanes);
+    return (lanes + 1) * MNT_MEMS + meter_banks(lanes);
+  endfunction
+
   // region and commit control
   typedef enum logic [1:0] {
     REGION_FREE     = 2'd0,
