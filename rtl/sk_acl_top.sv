@@ -93,16 +93,18 @@ module sk_acl_top
     output logic o_irq
 );
 
-  localparam int LOST_W = $clog2((LANES + 1) * MNT_MEMS + 1);
+  localparam int LOST_W = $clog2(ecc_reports(LANES) + 1);
+  localparam int METER_BANKS = meter_banks(LANES);
 
   // memory initialization
   logic [LANES-1:0] lane_init_done;
   logic stats_init_done;
+  logic meter_init_done;
   logic init_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) init_done_r <= 1'b0;
-    else init_done_r <= (&lane_init_done) && stats_init_done;
+    else init_done_r <= (&lane_init_done) && stats_init_done && meter_init_done;
   end
 
   // key front end
@@ -194,9 +196,13 @@ module sk_acl_top
   spill_result_t lane_spill_result[LANES];
   ecc_report_t lane_report[LANES][MAX_TREES][TREE_MEMS];
   ecc_report_t lane_action_report[LANES];
+  meter_req_t lane_meter_req[LANES];
+  meter_class_t lane_meter_class[LANES];
+  meter_rsp_t lane_meter_rsp[LANES];
   logic [LANES-1:0] lane_push;
   result_t lane_result[LANES];
   route_result_t lane_route[LANES];
+  meter_result_t lane_meter[LANES];
   result_events_t lane_events[LANES];
   stats_event_t lane_stats[LANES];
 
@@ -224,9 +230,13 @@ module sk_acl_top
         .o_report       (lane_report[lane]),
         .o_action_report(lane_action_report[lane]),
         .o_init_done    (lane_init_done[lane]),
+        .o_meter_req    (lane_meter_req[lane]),
+        .o_meter_class  (lane_meter_class[lane]),
+        .i_meter_rsp    (lane_meter_rsp[lane]),
         .o_push         (lane_push[lane]),
         .o_result       (lane_result[lane]),
         .o_route        (lane_route[lane]),
+        .o_meter        (lane_meter[lane]),
         .o_events       (lane_events[lane]),
         .o_stats        (lane_stats[lane])
     );
@@ -299,6 +309,7 @@ module sk_acl_top
       .i_keep      (lane_push),
       .i_result    (lane_result),
       .i_route     (lane_route),
+      .i_meter     (lane_meter),
       .o_res_tvalid(o_res_tvalid),
       .i_res_tready(i_res_tready),
       .o_res_tdata (o_res_tdata),
@@ -400,6 +411,45 @@ module sk_acl_top
       .o_epoch              (epoch)
   );
 
+  // meters, one unit for every lane
+  meter_profile_t meter_profiles[METER_PROFILES];
+  logic meter_apply;
+  logic meter_apply_ready;
+  logic [METER_W-1:0] meter_peak_clock[METER_PROFILES];
+  logic [METER_W-1:0] meter_commit_clock[METER_PROFILES];
+  meter_cmd_t meter_cmd;
+  logic meter_cmd_ready;
+  meter_cmd_rsp_t meter_cmd_rsp;
+  logic meter_sweep_enable;
+  logic [31:0] meter_sweep_passes;
+  logic meter_inj_taken;
+  meter_report_t meter_report[METER_BANKS];
+
+  sk_meter #(
+      .RULES(RULES),
+      .LANES(LANES)
+  ) u_meter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (meter_init_done),
+      .i_req         (lane_meter_req),
+      .i_class       (lane_meter_class),
+      .o_rsp         (lane_meter_rsp),
+      .i_profiles    (meter_profiles),
+      .i_apply       (meter_apply),
+      .o_apply_ready (meter_apply_ready),
+      .o_peak_clock  (meter_peak_clock),
+      .o_commit_clock(meter_commit_clock),
+      .i_cmd         (meter_cmd),
+      .o_cmd_ready   (meter_cmd_ready),
+      .o_cmd_rsp     (meter_cmd_rsp),
+      .i_sweep_enable(meter_sweep_enable),
+      .o_sweep_passes(meter_sweep_passes),
+      .i_inj_arm     (inj_arm),
+      .o_inj_taken   (meter_inj_taken),
+      .o_report      (meter_report)
+  );
+
   // ecc supervisor
   logic scrub_enable;
   logic [15:0] scrub_interval;
@@ -440,11 +490,13 @@ module sk_acl_top
       .i_rst_n           (i_rst_n),
       .i_report          (lane_report),
       .i_action_report   (lane_action_report),
+      .i_meter_report    (meter_report),
       .i_mnt_status      (mnt_joined),
       .o_scrub_cmd       (scrub_cmd),
       .i_scrub_ready     (scrub_ready),
       .o_inj_arm         (inj_arm),
       .i_inj_taken       (inj_taken),
+      .i_meter_inj_taken (meter_inj_taken),
       .i_scrub_enable    (scrub_enable),
       .i_scrub_interval  (scrub_interval),
       .o_scrub_passes    (scrub_passes),
@@ -605,7 +657,17 @@ module sk_acl_top
       .i_snap_bytes         (snap_bytes),
       .i_snap_flags         (snap_flags),
       .i_stats_saturated    (stats_saturated),
-      .o_irq                (o_irq)
+      .o_irq                (o_irq),
+      .o_meter_cmd          (meter_cmd),
+      .i_meter_cmd_ready    (meter_cmd_ready),
+      .i_meter_cmd_rsp      (meter_cmd_rsp),
+      .o_meter_profiles     (meter_profiles),
+      .o_meter_apply        (meter_apply),
+      .i_meter_apply_ready  (meter_apply_ready),
+      .i_meter_peak_clock   (meter_peak_clock),
+      .i_meter_commit_clock (meter_commit_clock),
+      .o_meter_sweep_enable (meter_sweep_enable),
+      .i_meter_sweep_passes (meter_sweep_passes)
   );
 
   if (LANES < 1 || LANES > MAX_LANES) begin : g_lanes_check
