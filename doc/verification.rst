@@ -578,8 +578,8 @@ the statistics point among them runs at 64 profiles and 1,024 rules.
 
 The race, drain, rate and reset tests of the maintenance network read the
 head's bus register and the status return through the hierarchy
-(``mnt_cmd``, ``mnt_status``, ``scrub_cmd`` and ``scrub_ready`` in
-``sk_acl_top``, listed in ``dv/verilator_public.vlt``). ``top_scrub_rewrite_race``
+(``mnt_cmd``, ``scrub_cmd`` and ``scrub_ready`` in ``sk_acl_top``, and lane
+0's ``o_mnt_status`` in ``sk_lane``, listed in ``dv/verilator_public.vlt``). ``top_scrub_rewrite_race``
 writes a zero row with one flipped bit to a row of a FREE region with
 scrubbing stopped, starts the image row for that row with its last W beat
 held, and enables scrubbing. The beat is released once the scrub command for

@@ -109,7 +109,7 @@ module sk_acl_top
 
   // key front end
   lane_key_t lane_key[LANES];
-  logic [1:0] keys_accepted;
+  logic [KEY_COUNT_W-1:0] keys_accepted;
   line_t lane_line2[LANES];
   line_t lane_line3[LANES];
   descriptor_t lane_desc[LANES][MAX_TREES];
@@ -241,14 +241,6 @@ module sk_acl_top
         .o_stats        (lane_stats[lane])
     );
   end
-
-  // Lane 0's status keeps the name that the network tests sample in the
-  // hierarchy, so that they observe the first copy as they did the only one.
-  // verilator lint_off UNUSEDSIGNAL
-  mnt_status_t mnt_status[MNT_MEMS];
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign mnt_status = lane_status[0];
 
   // status of every memory's copies, joined
   mnt_joined_t mnt_joined[MNT_MEMS];

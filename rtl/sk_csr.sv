@@ -65,7 +65,7 @@ module sk_csr
     input  logic                [             31:0] i_spill_state,
     input  logic                                    i_init_done,
     input  logic                                    i_update_idle,
-    input  logic                [              1:0] i_keys_accepted,
+    input  logic                [  KEY_COUNT_W-1:0] i_keys_accepted,
     input  result_events_t                          i_events             [LANES],
     input  logic                                    i_image_error,
     input  logic                [      EPOCH_W-1:0] i_epoch,
@@ -77,7 +77,7 @@ module sk_csr
     output logic                 o_inject,
     output logic                 o_inject_arm,
     output logic [ MEM_ID_W-1:0] o_inject_mem_id,
-    output logic                 o_inject_lane,
+    output logic [   LANE_W-1:0] o_inject_lane,
     output logic                 o_inject_two,
     output logic [INJ_POS_W-1:0] o_inject_pos0,
     output logic [INJ_POS_W-1:0] o_inject_pos1,
@@ -86,13 +86,13 @@ module sk_csr
     input  logic                 i_corr_last_valid,
     input  logic [ MEM_ID_W-1:0] i_corr_last_mem_id,
     input  logic [    ROW_W-1:0] i_corr_last_row,
-    input  logic                 i_corr_last_lane,
+    input  logic [   LANE_W-1:0] i_corr_last_lane,
     output logic                 o_ue_pop,
     input  logic                 i_ue_head_valid,
     input  logic                 i_ue_head_scrub,
     input  logic [ MEM_ID_W-1:0] i_ue_head_mem_id,
     input  logic [    ROW_W-1:0] i_ue_head_row,
-    input  logic                 i_ue_head_lane,
+    input  logic [   LANE_W-1:0] i_ue_head_lane,
     input  logic [          3:0] i_ue_count,
     input  logic [         15:0] i_ue_lost,
     input  logic                 i_uncorrectable,
@@ -160,7 +160,7 @@ module sk_csr
   logic [INTERVAL_W-1:0] scrub_interval_r;
   logic [MEM_ID_W-1:0] inject_mem_id_r;
   logic inject_two_r;
-  logic inject_lane_r;
+  logic [LANE_W-1:0] inject_lane_r;
   logic [INJ_POS_W-1:0] inject_pos0_r;
   logic [INJ_POS_W-1:0] inject_pos1_r;
 
@@ -245,7 +245,7 @@ module sk_csr
       scrub_interval_r <= '0;
       inject_mem_id_r <= '0;
       inject_two_r <= 1'b0;
-      inject_lane_r <= 1'b0;
+      inject_lane_r <= '0;
       inject_pos0_r <= '0;
       inject_pos1_r <= '0;
     end else if (port_write) begin
@@ -267,7 +267,7 @@ module sk_csr
       if (word_is(port_word, CSR_INJECT)) begin
         inject_mem_id_r <= i_csr_wdata[MEM_ID_W-1:0];
         inject_two_r <= i_csr_wdata[TWO_BIT];
-        inject_lane_r <= (LANES > 1) && i_csr_wdata[INJECT_LANE_BIT];
+        inject_lane_r <= LANE_W'((LANES > 1) && i_csr_wdata[INJECT_LANE_BIT]);
       end
       if (word_is(port_word, CSR_INJECT_POS)) begin
         inject_pos0_r <= i_csr_wdata[INJ_POS_W-1:0];
@@ -355,7 +355,7 @@ module sk_csr
     o_inject_arm = write_data[VALID_BIT];
     o_inject_mem_id = write_data[MEM_ID_W-1:0];
     o_inject_two = write_data[TWO_BIT];
-    o_inject_lane = (LANES > 1) && write_data[INJECT_LANE_BIT];
+    o_inject_lane = LANE_W'((LANES > 1) && write_data[INJECT_LANE_BIT]);
     o_inject_pos0 = inject_pos0_r;
     o_inject_pos1 = inject_pos1_r;
   end
@@ -609,7 +609,7 @@ module sk_csr
   // one lane has no injection lane
   if (LANES == 1) begin : g_single_lane
     a_inject_lane_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_inject_lane && !inject_lane_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_lane == '0 && inject_lane_r == '0);
   end
 
   a_region_selected_matches :

@@ -5,16 +5,16 @@ module sk_csr_counters
     parameter int LANES   = 1,
     parameter int LOST_W  = 8
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic           [        1:0] i_keys_accepted,
-    input  result_events_t               i_events        [LANES],
-    input  logic                         i_corrected,
-    input  logic                         i_image_error,
-    input  logic                         i_commit_refused,
-    input  logic           [ LOST_W-1:0] i_lost_count,
-    input  logic           [        3:0] i_select,
-    output logic           [COUNT_W-1:0] o_value
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic           [KEY_COUNT_W-1:0] i_keys_accepted,
+    input  result_events_t                   i_events        [LANES],
+    input  logic                             i_corrected,
+    input  logic                             i_image_error,
+    input  logic                             i_commit_refused,
+    input  logic           [     LOST_W-1:0] i_lost_count,
+    input  logic           [            3:0] i_select,
+    output logic           [    COUNT_W-1:0] o_value
 );
 
   localparam int EVENT_W = $clog2(LANES + 1);

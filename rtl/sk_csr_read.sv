@@ -58,19 +58,19 @@ module sk_csr_read
     input logic [31:0] i_scrub_passes,
     input logic [MEM_ID_W-1:0] i_inject_mem_id,
     input logic i_inject_two,
-    input logic i_inject_lane,
+    input logic [LANE_W-1:0] i_inject_lane,
     input logic i_inject_armed,
     input logic [INJ_POS_W-1:0] i_inject_pos0,
     input logic [INJ_POS_W-1:0] i_inject_pos1,
     input logic i_corr_last_valid,
     input logic [MEM_ID_W-1:0] i_corr_last_mem_id,
     input logic [ROW_W-1:0] i_corr_last_row,
-    input logic i_corr_last_lane,
+    input logic [LANE_W-1:0] i_corr_last_lane,
     input logic i_ue_head_valid,
     input logic i_ue_head_scrub,
     input logic [MEM_ID_W-1:0] i_ue_head_mem_id,
     input logic [ROW_W-1:0] i_ue_head_row,
-    input logic i_ue_head_lane,
+    input logic [LANE_W-1:0] i_ue_head_lane,
     input logic [3:0] i_ue_count,
     input logic [15:0] i_ue_lost,
     input logic i_snap_busy,
@@ -249,7 +249,7 @@ module sk_csr_read
       REG_INJECT: begin
         read_data[MEM_ID_W-1:0] = i_inject_mem_id;
         read_data[TWO_BIT] = i_inject_two;
-        read_data[INJECT_LANE_BIT] = i_inject_lane;
+        read_data[INJECT_LANE_BIT+:LANE_W] = i_inject_lane;
         read_data[VALID_BIT] = i_inject_armed;
       end
       REG_INJECT_POS: begin
@@ -259,13 +259,13 @@ module sk_csr_read
       REG_CORR_LAST: begin
         read_data[ROW_W-1:0] = i_corr_last_row;
         read_data[UPPER_LSB+:MEM_ID_W] = i_corr_last_mem_id;
-        read_data[ERR_LANE_BIT] = (LANES > 1) && i_corr_last_lane;
+        if (LANES > 1) read_data[ERR_LANE_BIT+:LANE_W] = i_corr_last_lane;
         read_data[VALID_BIT] = i_corr_last_valid;
       end
       REG_UE_LOG: begin
         read_data[ROW_W-1:0] = i_ue_head_row;
         read_data[UPPER_LSB+:MEM_ID_W] = i_ue_head_mem_id;
-        read_data[ERR_LANE_BIT] = (LANES > 1) && i_ue_head_lane;
+        if (LANES > 1) read_data[ERR_LANE_BIT+:LANE_W] = i_ue_head_lane;
         read_data[SCRUB_BIT] = i_ue_head_scrub;
         read_data[VALID_BIT] = i_ue_head_valid;
       end

@@ -12,7 +12,7 @@ module sk_ingress
     input  logic                             i_init_done,
     input  logic                             i_res_pop,
     output lane_key_t                        o_key          [LANES],
-    output logic      [                 1:0] o_keys_accepted
+    output logic      [     KEY_COUNT_W-1:0] o_keys_accepted
 );
 
   localparam int CREDIT_W = $clog2(RESULT_FIFO_DEPTH + 1);
@@ -86,7 +86,7 @@ module sk_ingress
 
   always_comb begin
     o_keys_accepted = '0;
-    for (int lane = 0; lane < LANES; lane++) o_keys_accepted += 2'(valid1_r[lane]);
+    for (int lane = 0; lane < LANES; lane++) o_keys_accepted += KEY_COUNT_W'(valid1_r[lane]);
   end
 
   // the result queue holds every credited beat but the one in its output register
@@ -134,7 +134,7 @@ module sk_ingress
   )));
 
   a_keys_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_keys_accepted == 2'($countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_keys_accepted == KEY_COUNT_W'($countones(
       valid1_r
   )) && 32'(o_keys_accepted) <= LANES);
 

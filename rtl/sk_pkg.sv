@@ -23,6 +23,8 @@ package sk_pkg;
   localparam int TUSER_W = 64;
   localparam int MAX_LANES = 2;
   localparam int LANE_W = 1;
+  // keys of one beat, 0 to MAX_LANES
+  localparam int KEY_COUNT_W = LANE_W + 1;
 
   // pipeline timing, in cycles after the key handshake
   localparam int LATENCY = 40;

@@ -278,8 +278,9 @@ def decode_command(cycle, text):
 
 @dataclass
 class NetworkMonitor:
-    """Records the head's bus, the status returns of some memories, the scrub
-    handshakes and the injection handshake of the top, as sampled at each edge."""
+    """Records the head's bus, the status returns of some memories in lane 0,
+    the scrub handshakes and the injection handshake of the top, as sampled at
+    each edge."""
 
     dut: object
     memories: list
@@ -291,8 +292,8 @@ class NetworkMonitor:
     task: object = None
 
     def start(self):
-        top = self.dut.u_dut
-        self.handles = {memory: top.mnt_status[memory] for memory in self.memories}
+        status = self.dut.u_dut.g_lane[0].u_lane.o_mnt_status
+        self.handles = {memory: status[memory] for memory in self.memories}
         self.task = cocotb.start_soon(self.run())
         return self
 
