@@ -51,4 +51,10 @@ sk_ecc_log.sv
 sk_ecc.sv
 sk_stats.sv
 
+// meters
+sk_meter_profiles.sv
+sk_meter_mem.sv
+sk_meter_loop.sv
+sk_meter.sv
+
 sk_acl_top.sv

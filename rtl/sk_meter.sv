@@ -1,0 +1,704 @@
+module sk_meter
+  import sk_pkg::*;
+#(
+    parameter int RULES = 32768,
+    parameter int LANES = 1
+) (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_init_done,
+
+    // lanes
+    input  meter_req_t   i_req  [LANES],
+    input  meter_class_t i_class[LANES],
+    output meter_rsp_t   o_rsp  [LANES],
+
+    // profiles and clocks
+    input  meter_profile_t               i_profiles    [METER_PROFILES],
+    input  logic                         i_apply,
+    output logic                         o_apply_ready,
+    output logic           [METER_W-1:0] o_peak_clock  [METER_PROFILES],
+    output logic           [METER_W-1:0] o_commit_clock[METER_PROFILES],
+
+    // host commands and sweep
+    input  meter_cmd_t            i_cmd,
+    output logic                  o_cmd_ready,
+    output meter_cmd_rsp_t        o_cmd_rsp,
+    input  logic                  i_sweep_enable,
+    output logic           [31:0] o_sweep_passes,
+
+    // errors; the lane of an injection names no meter bank
+    // verilator lint_off UNUSEDSIGNAL
+    input  inj_arm_t      i_inj_arm,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic          o_inj_taken,
+    output meter_report_t o_report   [LANES*LANES]
+);
+
+  localparam int RULE_BITS = $clog2(RULES);
+  localparam int BANKS = LANES * LANES;
+  localparam int DATA_W = METER_ROW_W + LANES - 1;
+  localparam int CW = secded_cw_width(DATA_W);
+  localparam logic [RULE_BITS-1:0] LAST_RULE = RULE_BITS'(RULES - 1);
+  localparam meter_row_t FULL_ROW = '0;
+
+  // what a slot without a key carries
+  typedef enum logic [1:0] {
+    OP_NONE    = 2'd0,
+    OP_SWEEP   = 2'd1,
+    OP_COMMAND = 2'd2,
+    OP_REPAIR  = 2'd3
+  } op_e;
+
+  // a row with the tags of the writer-1 and writer-0 banks
+  typedef struct packed {
+    logic [1:0] tags;
+    meter_row_t row;
+  } state_t;
+
+  // one writer's update, forwarded until it has landed
+  typedef struct packed {
+    logic                 valid;
+    logic [RULE_BITS-1:0] rule;
+    state_t               state;
+  } record_t;
+
+  function automatic logic hits(logic valid, logic [RULE_BITS-1:0] written,
+                                logic [RULE_BITS-1:0] rule);
+    return valid && (written == rule);
+  endfunction
+
+  // banks b of reader r
+  function automatic logic [BANKS-1:0] reader_banks(int reader);
+    logic [BANKS-1:0] banks;
+    banks = '0;
+    for (int bank = 0; bank < BANKS; bank++) banks[bank] = (bank % LANES == reader);
+    return banks;
+  endfunction
+
+  logic init_done;
+
+  // request stage
+  logic [LANES-1:0] key_read;
+  logic free;
+  logic repair_valid_r;
+  logic [RULE_BITS-1:0] repair_row_r;
+  logic command_busy_r;
+  logic command_waiting_r;
+  logic command_turn_r;
+  meter_op_e command_op_r;
+  logic [RULE_BITS-1:0] command_rule_r;
+  meter_row_t command_row_r;
+  logic [RULE_BITS-1:0] sweep_row_r;
+  logic repair_go;
+  logic command_go;
+  logic sweep_go;
+  op_e issue_op;
+  logic [RULE_BITS-1:0] issue_row;
+  logic read[LANES];
+  logic [RULE_BITS-1:0] read_rule[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) key_read[lane] = i_req[lane].valid;
+  end
+
+  // A repair goes first, and a waiting command and the sweep take turns.
+  assign free = init_done && !(|key_read);
+  assign repair_go = free && repair_valid_r;
+  assign command_go = free && !repair_valid_r && command_waiting_r &&
+      (command_turn_r || !i_sweep_enable);
+  assign sweep_go = free && !repair_valid_r && !command_go && i_sweep_enable;
+
+  always_comb begin
+    issue_op  = OP_NONE;
+    issue_row = sweep_row_r;
+    if (repair_go) begin
+      issue_op  = OP_REPAIR;
+      issue_row = repair_row_r;
+    end else if (command_go) begin
+      issue_op  = OP_COMMAND;
+      issue_row = command_rule_r;
+    end else if (sweep_go) begin
+      issue_op = OP_SWEEP;
+    end
+  end
+
+  // a slot without a key reads every bank
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      read[lane] = key_read[lane] || (issue_op != OP_NONE);
+      read_rule[lane] = key_read[lane] ? i_req[lane].rule_id[RULE_BITS-1:0] : issue_row;
+    end
+  end
+
+  // commands
+  logic command_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      command_busy_r    <= 1'b0;
+      command_waiting_r <= 1'b0;
+      command_turn_r    <= 1'b1;
+    end else begin
+      if (i_cmd.valid && o_cmd_ready) begin
+        command_busy_r    <= 1'b1;
+        command_waiting_r <= 1'b1;
+      end else begin
+        if (command_go) command_waiting_r <= 1'b0;
+        if (command_done) command_busy_r <= 1'b0;
+      end
+      if (command_go) command_turn_r <= 1'b0;
+      else if (sweep_go) command_turn_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cmd.valid && o_cmd_ready) begin
+      command_op_r   <= i_cmd.op;
+      command_rule_r <= i_cmd.rule_id[RULE_BITS-1:0];
+      command_row_r  <= i_cmd.row;
+    end
+  end
+
+  assign o_cmd_ready = init_done && !command_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sweep_row_r <= '0;
+    else if (sweep_go) sweep_row_r <= sweep_row_r + 1'b1;
+  end
+
+  // read stage
+  logic [LANES-1:0] read_key_r;
+  op_e read_op_r;
+  logic [RULE_BITS-1:0] read_rule_r[LANES];
+  logic [FRAME_W-1:0] read_length_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_key_r <= '0;
+      read_op_r  <= OP_NONE;
+    end else begin
+      read_key_r <= key_read;
+      read_op_r  <= issue_op;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      read_rule_r[lane]   <= read_rule[lane];
+      read_length_r[lane] <= i_req[lane].frame_length;
+    end
+  end
+
+  // correct stage
+  logic [LANES-1:0] correct_key_r;
+  op_e correct_op_r;
+  logic [RULE_BITS-1:0] correct_rule_r[LANES];
+  logic [FRAME_W-1:0] correct_length_r[LANES];
+  logic correct_same_rule_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      correct_key_r <= '0;
+      correct_op_r  <= OP_NONE;
+    end else begin
+      correct_key_r <= read_key_r;
+      correct_op_r  <= read_op_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    correct_rule_r      <= read_rule_r;
+    correct_length_r    <= read_length_r;
+    correct_same_rule_r <= (read_rule_r[0] == read_rule_r[LANES-1]);
+  end
+
+  meter_row_t memory_row[LANES];
+  logic [1:0] memory_tags[LANES];
+  logic [BANKS-1:0] memory_corrected;
+  logic [BANKS-1:0] memory_uncorrectable;
+
+  // records of the three slots ahead that the loop has passed
+  record_t result_record_r[LANES];
+  record_t write_record_r[LANES];
+  record_t written_record_r[LANES];
+
+  // forwarding from slots a - 3 to a - 5, newest last
+  logic old_hit[LANES];
+  state_t old_state[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      old_hit[lane]   = 1'b0;
+      old_state[lane] = '0;
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (hits(
+                written_record_r[writer].valid, written_record_r[writer].rule, correct_rule_r[lane]
+            )) begin
+          old_hit[lane]   = 1'b1;
+          old_state[lane] = written_record_r[writer].state;
+        end
+      end
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (hits(
+                write_record_r[writer].valid, write_record_r[writer].rule, correct_rule_r[lane]
+            )) begin
+          old_hit[lane]   = 1'b1;
+          old_state[lane] = write_record_r[writer].state;
+        end
+      end
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (hits(
+                result_record_r[writer].valid, result_record_r[writer].rule, correct_rule_r[lane]
+            )) begin
+          old_hit[lane]   = 1'b1;
+          old_state[lane] = result_record_r[writer].state;
+        end
+      end
+    end
+  end
+
+  // bounds stage
+  logic [LANES-1:0] bounds_metered_r;
+  op_e bounds_op_r;
+  logic [RATE_CLASS_W-1:0] bounds_class_r[LANES];
+  logic [RULE_BITS-1:0] bounds_rule_r[LANES];
+  logic [FRAME_W-1:0] bounds_length_r[LANES];
+  logic bounds_same_rule_r;
+  state_t bounds_memory_r[LANES];
+  logic bounds_old_hit_r[LANES];
+  state_t bounds_old_state_r[LANES];
+  logic [BANKS-1:0] bounds_corrected_r;
+  logic [BANKS-1:0] bounds_uncorrectable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bounds_metered_r <= '0;
+      bounds_op_r <= OP_NONE;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        bounds_metered_r[lane] <= correct_key_r[lane] && i_class[lane].metered;
+      end
+      bounds_op_r <= correct_op_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      bounds_class_r[lane] <= i_class[lane].rate_class;
+      bounds_memory_r[lane] <= '{tags: memory_tags[lane], row: memory_row[lane]};
+      bounds_old_state_r[lane] <= old_state[lane];
+    end
+    bounds_rule_r <= correct_rule_r;
+    bounds_length_r <= correct_length_r;
+    bounds_same_rule_r <= correct_same_rule_r;
+    bounds_old_hit_r <= old_hit;
+    bounds_corrected_r <= memory_corrected;
+    bounds_uncorrectable_r <= memory_uncorrectable;
+  end
+
+  // profile select; a slot without a key selects by the class of the row it read
+  logic [RATE_CLASS_W-1:0] profile_select[LANES];
+  logic [METER_W-1:0] peak_clock[LANES];
+  logic [METER_W-1:0] commit_clock[LANES];
+  logic [METER_BURST_W-1:0] peak_burst[LANES];
+  logic [METER_BURST_W-1:0] commit_burst[LANES];
+  logic red_drop[LANES];
+
+  always_comb begin
+    profile_select = bounds_class_r;
+    if (bounds_op_r != OP_NONE) profile_select[0] = bounds_memory_r[0].row.rate_class;
+  end
+
+  sk_meter_profiles #(
+      .LANES(LANES)
+  ) u_profiles (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_profiles        (i_profiles),
+      .i_apply           (i_apply),
+      .o_apply_ready     (o_apply_ready),
+      .o_peak_clock      (o_peak_clock),
+      .o_commit_clock    (o_commit_clock),
+      .i_select          (profile_select),
+      .o_peak_clock_sel  (peak_clock),
+      .o_commit_clock_sel(commit_clock),
+      .o_peak_burst_sel  (peak_burst),
+      .o_commit_burst_sel(commit_burst),
+      .o_red_drop_sel    (red_drop)
+  );
+
+  // re-base test against the clocks of the memory row's class
+  logic lagging;
+
+  always_comb begin
+    logic [METER_W-1:0] peak_lag;
+    logic [METER_W-1:0] commit_lag;
+    peak_lag = peak_clock[0] - bounds_memory_r[0].row.peak_finish;
+    commit_lag = commit_clock[0] - bounds_memory_r[0].row.commit_finish;
+    lagging = (bounds_memory_r[0].row.rate_class != '0) &&
+        ((peak_lag[METER_W-1:METER_W-2] == 2'b01 && peak_lag[METER_W-3:0] != '0) ||
+         (commit_lag[METER_W-1:METER_W-2] == 2'b01 && commit_lag[METER_W-3:0] != '0));
+  end
+
+  // forwarding from slot a - 2, and the select of slot a - 1 for the loop
+  logic paired;
+  record_t loop_record[LANES];
+  state_t base_state[LANES];
+  logic base_memory[LANES];
+  logic [LANES-1:0] previous_select[LANES];
+
+  assign paired = (LANES > 1) && bounds_metered_r[0] && bounds_metered_r[LANES-1] &&
+      bounds_same_rule_r;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic   near_hit;
+      state_t near_state;
+      near_hit   = 1'b0;
+      near_state = '0;
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (hits(
+                result_record_r[writer].valid, result_record_r[writer].rule, bounds_rule_r[lane]
+            )) begin
+          near_hit   = 1'b1;
+          near_state = result_record_r[writer].state;
+        end
+      end
+      if (near_hit) base_state[lane] = near_state;
+      else if (bounds_old_hit_r[lane]) base_state[lane] = bounds_old_state_r[lane];
+      else base_state[lane] = bounds_memory_r[lane];
+      base_memory[lane] = !near_hit && !bounds_old_hit_r[lane];
+
+      previous_select[lane] = '0;
+      for (int writer = LANES - 1; writer >= 0; writer--) begin
+        if (hits(
+                loop_record[writer].valid, loop_record[writer].rule, bounds_rule_r[lane]
+            ) && previous_select[lane] == '0) begin
+          previous_select[lane][writer] = 1'b1;
+        end
+      end
+    end
+
+    // a paired lane 1 takes lane 0's row and never its own read
+    if (paired) begin
+      base_state[LANES-1] = base_state[0];
+      base_memory[LANES-1] = 1'b0;
+      previous_select[LANES-1] = previous_select[0];
+    end
+  end
+
+  // loop stage
+  logic [LANES-1:0] loop_metered_r;
+  op_e loop_op_r;
+  logic [RATE_CLASS_W-1:0] loop_class_r[LANES];
+  logic [RULE_BITS-1:0] loop_rule_r[LANES];
+  logic loop_paired_r;
+  state_t loop_base_r[LANES];
+  logic loop_base_memory_r[LANES];
+  logic [LANES-1:0] loop_select_r[LANES];
+  logic [BANKS-1:0] loop_corrected_r;
+  logic [BANKS-1:0] loop_uncorrectable_r;
+  logic loop_lagging_r;
+  logic loop_red_drop_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_metered_r <= '0;
+      loop_op_r <= OP_NONE;
+      loop_paired_r <= 1'b0;
+    end else begin
+      loop_metered_r <= bounds_metered_r;
+      loop_op_r <= bounds_op_r;
+      loop_paired_r <= paired;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    loop_class_r <= bounds_class_r;
+    loop_rule_r <= bounds_rule_r;
+    loop_base_r <= base_state;
+    loop_base_memory_r <= base_memory;
+    loop_select_r <= previous_select;
+    loop_corrected_r <= bounds_corrected_r;
+    loop_uncorrectable_r <= bounds_uncorrectable_r;
+    loop_lagging_r <= lagging;
+    loop_red_drop_r <= red_drop;
+  end
+
+  // the newest row: the update of slot a - 1, else the base
+  state_t current[LANES];
+  logic memory_used[LANES];
+  logic fail[LANES];
+  meter_row_t loop_row[LANES];
+  color_e loop_color[LANES];
+  meter_row_t current_row[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      current[lane] = loop_base_r[lane];
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (loop_select_r[lane][writer]) current[lane] = result_record_r[writer].state;
+      end
+      current_row[lane] = current[lane].row;
+      memory_used[lane] = loop_base_memory_r[lane] && (loop_select_r[lane] == '0);
+      fail[lane] = loop_metered_r[lane] && memory_used[lane] &&
+          (|(loop_uncorrectable_r & reader_banks(lane)));
+    end
+  end
+
+  sk_meter_loop #(
+      .LANES(LANES)
+  ) u_loop (
+      .i_clk         (i_clk),
+      .i_length      (bounds_length_r),
+      .i_peak_clock  (peak_clock),
+      .i_commit_clock(commit_clock),
+      .i_peak_burst  (peak_burst),
+      .i_commit_burst(commit_burst),
+      .i_paired      (loop_paired_r),
+      .i_class       (loop_class_r),
+      .i_fail        (fail),
+      .i_row         (current_row),
+      .o_color       (loop_color),
+      .o_row         (loop_row)
+  );
+
+  // slots without a key: the sweep writes only to repair or re-base, every
+  // command and repair writes, and each writes every bank with equal tags
+  logic any_corrected;
+  logic any_uncorrectable;
+  logic op_write;
+  meter_row_t op_row;
+
+  assign any_corrected = |loop_corrected_r;
+  assign any_uncorrectable = |loop_uncorrectable_r;
+
+  always_comb begin
+    op_write = 1'b0;
+    op_row   = current[0].row;
+    case (loop_op_r)
+      OP_SWEEP: begin
+        op_write = memory_used[0] && (any_corrected || any_uncorrectable || loop_lagging_r);
+        if (any_uncorrectable || loop_lagging_r) op_row = FULL_ROW;
+      end
+      OP_COMMAND: begin
+        op_write = 1'b1;
+        if (command_op_r == METER_OP_WRITE) op_row = command_row_r;
+        else if (command_op_r == METER_OP_RESET) op_row = FULL_ROW;
+        else if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
+      end
+      OP_REPAIR: begin
+        op_write = 1'b1;
+        if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
+      end
+      default: ;
+    endcase
+  end
+
+  // Writer 0 writes the tag it read from writer 1's row, and writer 1 the
+  // inverse of the tag it read from writer 0's row.
+  always_comb begin
+    for (int writer = 0; writer < LANES; writer++) begin
+      if (loop_op_r != OP_NONE) begin
+        loop_record[writer] = '{
+            valid: op_write,
+            rule: loop_rule_r[0],
+            state: '{tags: '0, row: op_row}
+        };
+      end else begin
+        loop_record[writer].valid = loop_metered_r[writer] && !(writer == 0 && loop_paired_r);
+        loop_record[writer].rule = loop_rule_r[writer];
+        loop_record[writer].state.row = loop_row[writer];
+        if (writer == 0) loop_record[writer].state.tags = {2{current[writer].tags[1]}};
+        else loop_record[writer].state.tags = {!current[writer].tags[0], current[writer].tags[0]};
+      end
+      if (LANES == 1) loop_record[writer].state.tags = '0;
+    end
+  end
+
+  // result stage
+  meter_rsp_t rsp_r[LANES];
+  meter_report_t report_r[BANKS];
+  meter_cmd_rsp_t command_rsp_r;
+  logic [31:0] sweep_passes_r;
+  logic inject_r;
+  logic [METER_BANK_W-1:0] inject_bank_r;
+  logic inject_two_r;
+  logic [INJ_POS_W-1:0] inject_pos0_r;
+  logic [INJ_POS_W-1:0] inject_pos1_r;
+  logic inject;
+  logic [MEM_ID_W-1:0] inject_offset;
+
+  assign inject_offset = i_inj_arm.mem_id - MEM_ID_METER;
+  assign inject = (loop_op_r == OP_COMMAND) && (command_op_r != METER_OP_READ) &&
+      i_inj_arm.armed && (i_inj_arm.mem_id >= MEM_ID_METER) &&
+      (inject_offset < MEM_ID_W'(BANKS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int writer = 0; writer < LANES; writer++) result_record_r[writer].valid <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) rsp_r[lane] <= '0;
+      for (int bank = 0; bank < BANKS; bank++) report_r[bank] <= '0;
+      command_rsp_r <= '0;
+      sweep_passes_r <= '0;
+      inject_r <= 1'b0;
+    end else begin
+      result_record_r <= loop_record;
+
+      for (int lane = 0; lane < LANES; lane++) begin
+        rsp_r[lane] <= '0;
+        if (loop_op_r == OP_NONE && loop_metered_r[lane]) begin
+          if (fail[lane]) begin
+            rsp_r[lane].uncorrectable <= 1'b1;
+          end else begin
+            rsp_r[lane].color <= loop_color[lane];
+            rsp_r[lane].drop  <= (loop_color[lane] == COLOR_RED) && loop_red_drop_r[lane];
+          end
+        end
+      end
+
+      // Only a key or a sweep step or read command that used the memory's row reports.
+      for (int bank = 0; bank < BANKS; bank++) begin
+        logic error;
+        logic key_used;
+        logic op_used;
+        error = loop_corrected_r[bank] || loop_uncorrectable_r[bank];
+        key_used = (loop_op_r == OP_NONE) && loop_metered_r[bank%LANES] && memory_used[bank%LANES];
+        op_used = (loop_op_r == OP_SWEEP ||
+                   (loop_op_r == OP_COMMAND && command_op_r == METER_OP_READ)) && memory_used[0];
+        report_r[bank].valid <= error && (key_used || op_used);
+        report_r[bank].uncorrectable <= loop_uncorrectable_r[bank];
+        report_r[bank].sweep <= (loop_op_r != OP_NONE);
+        report_r[bank].bank <= METER_BANK_W'(bank);
+        report_r[bank].row <= RULE_ID_W'(loop_op_r == OP_NONE ? loop_rule_r[bank%LANES] :
+                                                                 loop_rule_r[0]);
+      end
+
+      command_rsp_r.done <= (loop_op_r == OP_COMMAND);
+      command_rsp_r.row <= op_row;
+      command_rsp_r.uncorrectable <= (loop_op_r == OP_COMMAND) &&
+          (command_op_r == METER_OP_READ) && memory_used[0] && any_uncorrectable;
+
+      if (loop_op_r == OP_SWEEP && loop_rule_r[0] == LAST_RULE) begin
+        sweep_passes_r <= sweep_passes_r + 1'b1;
+      end
+
+      inject_r <= inject;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (inject) begin
+      inject_bank_r <= METER_BANK_W'(inject_offset);
+      inject_two_r  <= i_inj_arm.two;
+      inject_pos0_r <= i_inj_arm.pos0;
+      inject_pos1_r <= i_inj_arm.pos1;
+    end
+  end
+
+  assign command_done = command_rsp_r.done;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rsp
+    assign o_rsp[lane] = rsp_r[lane];
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_report
+    assign o_report[bank] = report_r[bank];
+  end
+
+  assign o_cmd_rsp = command_rsp_r;
+  assign o_sweep_passes = sweep_passes_r;
+  assign o_inj_taken = inject_r;
+
+  // repair entry: a failed key's row is rewritten to every bank with equal tags
+  if (LANES > 1) begin : g_repair
+    logic failed;
+    logic [RULE_BITS-1:0] failed_row;
+
+    always_comb begin
+      failed = 1'b0;
+      failed_row = loop_rule_r[0];
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (loop_op_r == OP_NONE && fail[lane]) begin
+          failed = 1'b1;
+          failed_row = loop_rule_r[lane];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        repair_valid_r <= 1'b0;
+      end else if (failed && (!repair_valid_r || repair_go)) begin
+        repair_valid_r <= 1'b1;
+      end else if (repair_go) begin
+        repair_valid_r <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (failed && (!repair_valid_r || repair_go)) repair_row_r <= failed_row;
+    end
+  end else begin : g_no_repair
+    assign repair_valid_r = 1'b0;
+    assign repair_row_r   = '0;
+  end
+
+  // write stage and the slot after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int writer = 0; writer < LANES; writer++) begin
+        write_record_r[writer].valid   <= 1'b0;
+        written_record_r[writer].valid <= 1'b0;
+      end
+    end else begin
+      write_record_r   <= result_record_r;
+      written_record_r <= write_record_r;
+    end
+  end
+
+  // memory
+  logic write[LANES];
+  logic [RULE_BITS-1:0] write_rule[LANES];
+  logic [DATA_W-1:0] write_data[LANES];
+  logic [CW-1:0] flip[BANKS];
+
+  always_comb begin
+    for (int writer = 0; writer < LANES; writer++) begin
+      write[writer] = result_record_r[writer].valid;
+      write_rule[writer] = result_record_r[writer].rule;
+      write_data[writer] = DATA_W'({
+        result_record_r[writer].state.tags[writer], result_record_r[writer].state.row
+      });
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      flip[bank] = '0;
+      if (inject_r && inject_bank_r == METER_BANK_W'(bank)) begin
+        flip[bank] = (CW'(1) << inject_pos0_r) | (inject_two_r ? (CW'(1) << inject_pos1_r) : '0);
+      end
+    end
+  end
+
+  sk_meter_mem #(
+      .RULES(RULES),
+      .LANES(LANES)
+  ) u_mem (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (init_done),
+      .i_read         (read),
+      .i_read_rule    (read_rule),
+      .o_row          (memory_row),
+      .o_tags         (memory_tags),
+      .o_corrected    (memory_corrected),
+      .o_uncorrectable(memory_uncorrectable),
+      .i_write        (write),
+      .i_write_rule   (write_rule),
+      .i_write_data   (write_data),
+      .i_flip         (flip)
+  );
+
+  assign o_init_done = init_done;
+
+endmodule
