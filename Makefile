@@ -37,6 +37,10 @@ RUN_ram_1rw_flops := sk_ram_1rw DEPTH=64 WIDTH=53
 RUN_ram_1r1w_flops := sk_ram_1r1w DEPTH=32 WIDTH=74
 RUN_ram_1r1w_stats := sk_ram_1r1w DEPTH=32768 WIDTH=74
 
+CHECK_RUNS += meter meter_lanes2
+RUN_meter := sk_meter RULES=32768 LANES=1
+RUN_meter_lanes2 := sk_meter RULES=32768 LANES=2
+
 CHECK_RUNS += ecc_cut0 ecc_cut1 ecc_split ecc_leaf ecc_action ecc_small
 RUN_ecc_cut0 := sk_ecc_mem DEPTH=8192 DATA_W=46
 RUN_ecc_cut1 := sk_ecc_mem DEPTH=16384 DATA_W=46
