@@ -611,6 +611,27 @@ package sk_pkg;
     return bits & ~below;
   endfunction
 
+  // Sum and carry out of a + b + carry, by a Kogge-Stone carry tree, because
+  // synthesis maps + to a ripple chain. Narrower operands are zero-extended
+  // and the unused upper bits fall away in synthesis.
+  localparam int SUM_MAX_W = 64;
+
+  function automatic logic [SUM_MAX_W:0] prefix_add(logic [SUM_MAX_W-1:0] a,
+                                                    logic [SUM_MAX_W-1:0] b, logic carry);
+    logic [SUM_MAX_W-1:0] propagate;
+    logic [SUM_MAX_W-1:0] group_generate;
+    logic [SUM_MAX_W-1:0] group_propagate;
+    propagate = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate[0] & carry);
+    group_propagate = propagate;
+    for (int shift = 1; shift < SUM_MAX_W; shift = shift * 2) begin
+      group_generate  = group_generate | (group_propagate & (group_generate << shift));
+      group_propagate = group_propagate & (group_propagate << shift);
+    end
+    return {group_generate[SUM_MAX_W-1], propagate ^ {group_generate[SUM_MAX_W-2:0], carry}};
+  endfunction
+
   // memories present in a build, by memory ID
   function automatic logic mnt_mem_exists(int index, int trees, int leaf_size);
     int pipeline;
