@@ -196,6 +196,7 @@ module sk_meter
   logic [RULE_BITS-1:0] correct_rule_r[LANES];
   logic [FRAME_W-1:0] correct_length_r[LANES];
   logic correct_same_rule_r;
+  logic [FRAME_W:0] correct_pair_length_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -208,9 +209,10 @@ module sk_meter
   end
 
   always_ff @(posedge i_clk) begin
-    correct_rule_r      <= read_rule_r;
-    correct_length_r    <= read_length_r;
+    correct_rule_r <= read_rule_r;
+    correct_length_r <= read_length_r;
     correct_same_rule_r <= (read_rule_r[0] == read_rule_r[LANES-1]);
+    correct_pair_length_r <= (FRAME_W + 1)'(read_length_r[0]) + (FRAME_W + 1)'(read_length_r[LANES-1]);
   end
 
   meter_row_t memory_row[LANES];
@@ -265,6 +267,7 @@ module sk_meter
   logic [RULE_BITS-1:0] bounds_rule_r[LANES];
   logic [FRAME_W-1:0] bounds_length_r[LANES];
   logic bounds_same_rule_r;
+  logic [FRAME_W:0] bounds_pair_length_r;
   state_t bounds_memory_r[LANES];
   logic bounds_old_hit_r[LANES];
   state_t bounds_old_state_r[LANES];
@@ -292,6 +295,7 @@ module sk_meter
     bounds_rule_r <= correct_rule_r;
     bounds_length_r <= correct_length_r;
     bounds_same_rule_r <= correct_same_rule_r;
+    bounds_pair_length_r <= correct_pair_length_r;
     bounds_old_hit_r <= old_hit;
     bounds_corrected_r <= memory_corrected;
     bounds_uncorrectable_r <= memory_uncorrectable;
@@ -328,14 +332,20 @@ module sk_meter
       .o_red_drop_sel    (red_drop)
   );
 
+  function automatic logic [METER_W-1:0] subtract(logic [METER_W-1:0] x, logic [METER_W-1:0] y);
+    logic [METER_W-1:0] inverse;
+    inverse = ~y;
+    return METER_W'(prefix_add(SUM_MAX_W'(x), SUM_MAX_W'(inverse), 1'b1));
+  endfunction
+
   // re-base test against the clocks of the memory row's class
   logic lagging;
 
   always_comb begin
     logic [METER_W-1:0] peak_lag;
     logic [METER_W-1:0] commit_lag;
-    peak_lag = peak_clock[0] - bounds_memory_r[0].row.peak_finish;
-    commit_lag = commit_clock[0] - bounds_memory_r[0].row.commit_finish;
+    peak_lag = subtract(peak_clock[0], bounds_memory_r[0].row.peak_finish);
+    commit_lag = subtract(commit_clock[0], bounds_memory_r[0].row.commit_finish);
     lagging = (bounds_memory_r[0].row.rate_class != '0) &&
         ((peak_lag[METER_W-1:METER_W-2] == 2'b01 && peak_lag[METER_W-3:0] != '0) ||
          (commit_lag[METER_W-1:METER_W-2] == 2'b01 && commit_lag[METER_W-3:0] != '0));
@@ -452,6 +462,7 @@ module sk_meter
   ) u_loop (
       .i_clk         (i_clk),
       .i_length      (bounds_length_r),
+      .i_pair_length (bounds_pair_length_r),
       .i_peak_clock  (peak_clock),
       .i_commit_clock(commit_clock),
       .i_peak_burst  (peak_burst),
@@ -567,18 +578,23 @@ module sk_meter
         key_used = (loop_op_r == OP_NONE) && loop_metered_r[bank%LANES] && memory_used[bank%LANES];
         op_used = (loop_op_r == OP_SWEEP ||
                    (loop_op_r == OP_COMMAND && command_op_r == METER_OP_READ)) && memory_used[0];
-        report_r[bank].valid <= error && (key_used || op_used);
-        report_r[bank].uncorrectable <= loop_uncorrectable_r[bank];
-        report_r[bank].sweep <= (loop_op_r != OP_NONE);
-        report_r[bank].bank <= METER_BANK_W'(bank);
-        report_r[bank].row <= RULE_ID_W'(loop_op_r == OP_NONE ? loop_rule_r[bank%LANES] :
-                                                                 loop_rule_r[0]);
+        report_r[bank] <= '0;
+        if (error && (key_used || op_used)) begin
+          report_r[bank].valid <= 1'b1;
+          report_r[bank].uncorrectable <= loop_uncorrectable_r[bank];
+          report_r[bank].sweep <= (loop_op_r != OP_NONE);
+          report_r[bank].bank <= METER_BANK_W'(bank);
+          report_r[bank].row <= RULE_ID_W'(key_used ? loop_rule_r[bank%LANES] : loop_rule_r[0]);
+        end
       end
 
-      command_rsp_r.done <= (loop_op_r == OP_COMMAND);
-      command_rsp_r.row <= op_row;
-      command_rsp_r.uncorrectable <= (loop_op_r == OP_COMMAND) &&
-          (command_op_r == METER_OP_READ) && memory_used[0] && any_uncorrectable;
+      command_rsp_r <= '0;
+      if (loop_op_r == OP_COMMAND) begin
+        command_rsp_r.done <= 1'b1;
+        command_rsp_r.row <= op_row;
+        command_rsp_r.uncorrectable <= (command_op_r == METER_OP_READ) && memory_used[0] &&
+            any_uncorrectable;
+      end
 
       if (loop_op_r == OP_SWEEP && loop_rule_r[0] == LAST_RULE) begin
         sweep_passes_r <= sweep_passes_r + 1'b1;

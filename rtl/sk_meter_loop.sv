@@ -6,6 +6,7 @@ module sk_meter_loop
     input  logic                           i_clk,
     // bounds stage
     input  logic       [      FRAME_W-1:0] i_length      [LANES],
+    input  logic       [        FRAME_W:0] i_pair_length,
     input  logic       [      METER_W-1:0] i_peak_clock  [LANES],
     input  logic       [      METER_W-1:0] i_commit_clock[LANES],
     input  logic       [METER_BURST_W-1:0] i_peak_burst  [LANES],
@@ -22,21 +23,35 @@ module sk_meter_loop
   localparam int BUCKETS = 2;
   localparam int PEAK = 0;
   localparam int COMMIT = 1;
-  localparam int SUM_W = FRAME_W + 1;
 
   typedef logic [METER_W-1:0] value_t;
+
+  function automatic value_t add(value_t x, value_t y, logic carry);
+    return METER_W'(prefix_add(SUM_MAX_W'(x), SUM_MAX_W'(y), carry));
+  endfunction
+
+  // x + y - z through one carry-save row
+  function automatic value_t add_sub(value_t x, value_t y, value_t z);
+    return add(x ^ y ^ ~z, ((x & y) | (x & ~z) | (y & ~z)) << 1, 1'b1);
+  endfunction
 
   // x <= y modulo 2**METER_W
   function automatic logic not_after(value_t x, value_t y);
     value_t difference;
-    difference = y - x;
+    difference = add(y, ~x, 1'b1);
     return !difference[METER_W-1];
+  endfunction
+
+  // n <= B
+  function automatic logic fits(logic [METER_BURST_W-1:0] length, logic [METER_BURST_W-1:0] burst);
+    logic [METER_BURST_W-1:0] inverse;
+    inverse = ~length;
+    return 1'(prefix_add(SUM_MAX_W'(burst), SUM_MAX_W'(inverse), 1'b1) >> METER_BURST_W);
   endfunction
 
   // bounds stage: everything that does not depend on the row
   value_t clock[LANES][BUCKETS];
   logic [METER_BURST_W-1:0] burst[LANES][BUCKETS];
-  logic [SUM_W-1:0] pair_length;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -45,7 +60,6 @@ module sk_meter_loop
       burst[lane][PEAK]   = i_peak_burst[lane];
       burst[lane][COMMIT] = i_commit_burst[lane];
     end
-    pair_length = SUM_W'(i_length[0]) + SUM_W'(i_length[LANES-1]);
   end
 
   // V, n <= B, V + n, V + B - n
@@ -60,10 +74,11 @@ module sk_meter_loop
       length_r[lane] <= METER_W'(i_length[lane]);
       for (int bucket = 0; bucket < BUCKETS; bucket++) begin
         clock_r[lane][bucket] <= clock[lane][bucket];
-        fits_r[lane][bucket] <= (METER_BURST_W'(i_length[lane]) <= burst[lane][bucket]);
-        plus_r[lane][bucket] <= clock[lane][bucket] + METER_W'(i_length[lane]);
-        limit_r[lane][bucket] <= clock[lane][bucket] + METER_W'(burst[lane][bucket]) -
-            METER_W'(i_length[lane]);
+        fits_r[lane][bucket] <= fits(METER_BURST_W'(i_length[lane]), burst[lane][bucket]);
+        plus_r[lane][bucket] <= add(clock[lane][bucket], METER_W'(i_length[lane]), 1'b0);
+        limit_r[lane][bucket] <= add_sub(
+            clock[lane][bucket], METER_W'(burst[lane][bucket]), METER_W'(i_length[lane])
+        );
       end
     end
   end
@@ -88,7 +103,7 @@ module sk_meter_loop
       path0[bucket] = !match0 || not_after(finish0[bucket], clock_r[0][bucket]);
       pass0[bucket] = path0[bucket] ? fits_r[0][bucket] :
           not_after(finish0[bucket], limit_r[0][bucket]);
-      next0[bucket] = path0[bucket] ? plus_r[0][bucket] : finish0[bucket] + length_r[0];
+      next0[bucket] = path0[bucket] ? plus_r[0][bucket] : add(finish0[bucket], length_r[0], 1'b0);
       start0[bucket] = match0 ? finish0[bucket] : clock_r[0][bucket];
     end
     update0[PEAK]   = pass0[PEAK];
@@ -118,7 +133,7 @@ module sk_meter_loop
   if (LANES == 1) begin : g_one
 
     logic unused_pair;
-    assign unused_pair = i_paired ^ (^pair_length);
+    assign unused_pair = i_paired ^ (^i_pair_length);
 
   end else begin : g_two
 
@@ -130,13 +145,14 @@ module sk_meter_loop
     value_t pair_length_r;
 
     always_ff @(posedge i_clk) begin
-      pair_length_r <= METER_W'(pair_length);
+      pair_length_r <= METER_W'(i_pair_length);
       for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-        pair_clock_r[bucket] <= clock[1][bucket] - METER_W'(i_length[0]);
-        pair_plus_r[bucket] <= clock[1][bucket] + METER_W'(pair_length);
-        pair_limit_r[bucket] <= clock[1][bucket] + METER_W'(burst[1][bucket]) -
-            METER_W'(pair_length);
-        pair_fits_r[bucket] <= (METER_BURST_W'(pair_length) <= burst[1][bucket]);
+        pair_clock_r[bucket] <= add(clock[1][bucket], ~METER_W'(i_length[0]), 1'b1);
+        pair_plus_r[bucket] <= add(clock[1][bucket], METER_W'(i_pair_length), 1'b0);
+        pair_limit_r[bucket] <= add_sub(
+            clock[1][bucket], METER_W'(burst[1][bucket]), METER_W'(i_pair_length)
+        );
+        pair_fits_r[bucket] <= fits(METER_BURST_W'(i_pair_length), burst[1][bucket]);
       end
     end
 
@@ -166,7 +182,7 @@ module sk_meter_loop
         logic   lagging;
         own_path = !match1 || not_after(finish1[bucket], clock_r[1][bucket]);
         own_pass = own_path ? fits_r[1][bucket] : not_after(finish1[bucket], limit_r[1][bucket]);
-        own_next = own_path ? plus_r[1][bucket] : finish1[bucket] + length_r[1];
+        own_next = own_path ? plus_r[1][bucket] : add(finish1[bucket], length_r[1], 1'b0);
         lagging = not_after(finish1[bucket], pair_clock_r[bucket]);
         path1[bucket] = own_path;
         if (i_paired && !follows) begin
@@ -180,7 +196,7 @@ module sk_meter_loop
         end else if (follows && update0[bucket]) begin
           pass1[bucket] = lagging ? fits_r[1][bucket] :
               not_after(finish1[bucket], pair_limit_r[bucket]);
-          next1[bucket] = lagging ? plus_r[1][bucket] : finish1[bucket] + pair_length_r;
+          next1[bucket] = lagging ? plus_r[1][bucket] : add(finish1[bucket], pair_length_r, 1'b0);
           start1[bucket] = out0[bucket];
         end else begin
           pass1[bucket] = own_pass;

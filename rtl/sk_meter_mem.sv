@@ -195,7 +195,7 @@ module sk_meter_mem
   );
 
   a_full_row_code :
-  assert property (zero_code == '0);
+  assert property (disable iff (!i_rst_n) zero_code == '0);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     a_no_read_during_init :

@@ -71,6 +71,11 @@ module sk_meter_profiles
     end
   end
 
+  function automatic logic [METER_ACC_W-1:0] advance(logic [METER_ACC_W-1:0] accumulator,
+                                                     logic [METER_RATE_W-1:0] rate);
+    return METER_ACC_W'(prefix_add(SUM_MAX_W'(accumulator), SUM_MAX_W'(rate), 1'b0));
+  endfunction
+
   // virtual clocks, A(t + 1) = A(t) + R(t) one bounds stage late
   logic [METER_ACC_W-1:0] peak_acc_r  [METER_PROFILES];
   logic [METER_ACC_W-1:0] commit_acc_r[METER_PROFILES];
@@ -85,8 +90,8 @@ module sk_meter_profiles
       peak_acc_r[0]   <= '0;
       commit_acc_r[0] <= '0;
       for (int k = 1; k < METER_PROFILES; k++) begin
-        peak_acc_r[k]   <= peak_acc_r[k] + METER_ACC_W'(current_r[k].peak_rate);
-        commit_acc_r[k] <= commit_acc_r[k] + METER_ACC_W'(current_r[k].commit_rate);
+        peak_acc_r[k]   <= advance(peak_acc_r[k], current_r[k].peak_rate);
+        commit_acc_r[k] <= advance(commit_acc_r[k], current_r[k].commit_rate);
       end
     end
   end
