@@ -65,7 +65,7 @@ module sk_csr
     input  logic                [             31:0] i_spill_state,
     input  logic                                    i_init_done,
     input  logic                                    i_update_idle,
-    input  logic                [              1:0] i_keys_accepted,
+    input  logic                [  KEY_COUNT_W-1:0] i_keys_accepted,
     input  result_events_t                          i_events             [LANES],
     input  logic                                    i_image_error,
     input  logic                [      EPOCH_W-1:0] i_epoch,
@@ -77,7 +77,7 @@ module sk_csr
     output logic                 o_inject,
     output logic                 o_inject_arm,
     output logic [ MEM_ID_W-1:0] o_inject_mem_id,
-    output logic                 o_inject_lane,
+    output logic [   LANE_W-1:0] o_inject_lane,
     output logic                 o_inject_two,
     output logic [INJ_POS_W-1:0] o_inject_pos0,
     output logic [INJ_POS_W-1:0] o_inject_pos1,
@@ -86,13 +86,13 @@ module sk_csr
     input  logic                 i_corr_last_valid,
     input  logic [ MEM_ID_W-1:0] i_corr_last_mem_id,
     input  logic [    ROW_W-1:0] i_corr_last_row,
-    input  logic                 i_corr_last_lane,
+    input  logic [   LANE_W-1:0] i_corr_last_lane,
     output logic                 o_ue_pop,
     input  logic                 i_ue_head_valid,
     input  logic                 i_ue_head_scrub,
     input  logic [ MEM_ID_W-1:0] i_ue_head_mem_id,
     input  logic [    ROW_W-1:0] i_ue_head_row,
-    input  logic                 i_ue_head_lane,
+    input  logic [   LANE_W-1:0] i_ue_head_lane,
     input  logic [          3:0] i_ue_count,
     input  logic [         15:0] i_ue_lost,
     input  logic                 i_uncorrectable,
@@ -106,7 +106,18 @@ module sk_csr
     input  logic [         31:0] i_snap_packets,
     input  logic [         39:0] i_snap_bytes,
     input  logic [          1:0] i_snap_flags,
-    input  logic                 i_stats_saturated
+    input  logic                 i_stats_saturated,
+
+    output meter_cmd_t                   o_meter_cmd,
+    input  logic                         i_meter_cmd_ready,
+    input  meter_cmd_rsp_t               i_meter_cmd_rsp,
+    output meter_profile_t               o_meter_profiles    [METER_PROFILES],
+    output logic                         o_meter_apply,
+    input  logic                         i_meter_apply_ready,
+    input  logic           [METER_W-1:0] i_meter_peak_clock  [METER_PROFILES],
+    input  logic           [METER_W-1:0] i_meter_commit_clock[METER_PROFILES],
+    output logic                         o_meter_sweep_enable,
+    input  logic           [       31:0] i_meter_sweep_passes
 );
 
   localparam int DATA_W = 32;
@@ -149,7 +160,7 @@ module sk_csr
   logic [INTERVAL_W-1:0] scrub_interval_r;
   logic [MEM_ID_W-1:0] inject_mem_id_r;
   logic inject_two_r;
-  logic inject_lane_r;
+  logic [LANE_W-1:0] inject_lane_r;
   logic [INJ_POS_W-1:0] inject_pos0_r;
   logic [INJ_POS_W-1:0] inject_pos1_r;
 
@@ -164,6 +175,8 @@ module sk_csr
   logic load_start;
   logic commit_done;
   logic commit_refused;
+  logic meter_start;
+  logic meter_error;
 
   sk_csr_write #(
       .PROFILES    (PROFILES),
@@ -190,6 +203,9 @@ module sk_csr
       .i_bounds_ok      (i_bounds_ok),
       .i_spill_load_ok  (i_spill_load_ok),
       .i_snap_busy      (i_snap_busy),
+      .i_meter_done     (i_meter_cmd_rsp.done),
+      .i_meter_error    (meter_error),
+      .i_apply_ready    (i_meter_apply_ready),
       .o_fire           (write_fire),
       .o_done           (write_done),
       .o_reg            (write_reg),
@@ -200,7 +216,9 @@ module sk_csr
       .o_load_start     (load_start),
       .o_commit_done    (commit_done),
       .o_commit_refused (commit_refused),
-      .o_snap           (o_snap)
+      .o_snap           (o_snap),
+      .o_meter_start    (meter_start),
+      .o_apply          (o_meter_apply)
   );
 
   assign o_snap_rule = write_data[RULE_ID_W-1:0];
@@ -227,7 +245,7 @@ module sk_csr
       scrub_interval_r <= '0;
       inject_mem_id_r <= '0;
       inject_two_r <= 1'b0;
-      inject_lane_r <= 1'b0;
+      inject_lane_r <= '0;
       inject_pos0_r <= '0;
       inject_pos1_r <= '0;
     end else if (port_write) begin
@@ -249,7 +267,7 @@ module sk_csr
       if (word_is(port_word, CSR_INJECT)) begin
         inject_mem_id_r <= i_csr_wdata[MEM_ID_W-1:0];
         inject_two_r <= i_csr_wdata[TWO_BIT];
-        inject_lane_r <= (LANES > 1) && i_csr_wdata[INJECT_LANE_BIT];
+        inject_lane_r <= LANE_W'((LANES > 1) && i_csr_wdata[INJECT_LANE_BIT]);
       end
       if (word_is(port_word, CSR_INJECT_POS)) begin
         inject_pos0_r <= i_csr_wdata[INJ_POS_W-1:0];
@@ -337,7 +355,7 @@ module sk_csr
     o_inject_arm = write_data[VALID_BIT];
     o_inject_mem_id = write_data[MEM_ID_W-1:0];
     o_inject_two = write_data[TWO_BIT];
-    o_inject_lane = (LANES > 1) && write_data[INJECT_LANE_BIT];
+    o_inject_lane = LANE_W'((LANES > 1) && write_data[INJECT_LANE_BIT]);
     o_inject_pos0 = inject_pos0_r;
     o_inject_pos1 = inject_pos1_r;
   end
@@ -391,6 +409,33 @@ module sk_csr
 
   assign o_irq = irq_r;
 
+  // meter command, profiles and control
+  reg_e meter_read_reg;
+  logic [RATE_CLASS_W-1:0] meter_read_profile;
+  logic [DATA_W-1:0] meter_read_data;
+
+  sk_csr_meter u_meter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_port_write  (port_write),
+      .i_port_word   (port_word),
+      .i_port_data   (i_csr_wdata),
+      .i_cmd_start   (meter_start),
+      .i_cmd_data    (write_data),
+      .o_cmd         (o_meter_cmd),
+      .i_cmd_ready   (i_meter_cmd_ready),
+      .i_cmd_rsp     (i_meter_cmd_rsp),
+      .o_cmd_error   (meter_error),
+      .o_profiles    (o_meter_profiles),
+      .i_peak_clock  (i_meter_peak_clock),
+      .i_commit_clock(i_meter_commit_clock),
+      .o_sweep_enable(o_meter_sweep_enable),
+      .i_sweep_passes(i_meter_sweep_passes),
+      .i_read_reg    (meter_read_reg),
+      .i_read_profile(meter_read_profile),
+      .o_read_data   (meter_read_data)
+  );
+
   // event counters
   logic [CSR_COUNTER_INDEX_W-1:0] counter_select;
   logic [DATA_W-1:0] counter_value;
@@ -441,6 +486,8 @@ module sk_csr
       .o_default_select     (o_default_select),
       .o_stage_select       (read_stage_index),
       .o_counter_select     (counter_select),
+      .o_meter_reg          (meter_read_reg),
+      .o_meter_profile      (meter_read_profile),
       .o_ue_pop             (o_ue_pop),
       .i_init_done          (i_init_done),
       .i_update_idle        (i_update_idle),
@@ -490,7 +537,8 @@ module sk_csr
       .i_snap_valid         (i_snap_valid),
       .i_snap_packets       (i_snap_packets),
       .i_snap_bytes         (i_snap_bytes),
-      .i_snap_flags         (i_snap_flags)
+      .i_snap_flags         (i_snap_flags),
+      .i_meter_data         (meter_read_data)
   );
 
   // protection bits and the epoch are not shown, and only the low word bits index
@@ -509,7 +557,7 @@ module sk_csr
   assert property (commit_done |=> !(o_desc_write.valid || o_default_write.valid ||
       o_fail_write.valid || o_commit_req.valid || o_bounds_write.valid || o_spill_load.valid ||
       o_spill_disarm.valid || o_inject || o_snap || o_route_select_write.valid ||
-      o_next_hop_write.valid || o_fail_hop_write.valid));
+      o_next_hop_write.valid || o_fail_hop_write.valid || meter_start || o_meter_apply));
 
   a_one_command :
   assert property ($onehot0(
@@ -525,7 +573,9 @@ module sk_csr
         o_spill_load.valid,
         o_spill_disarm.valid,
         o_inject,
-        o_snap
+        o_snap,
+        meter_start,
+        o_meter_apply
       }
   ));
 
@@ -559,7 +609,7 @@ module sk_csr
   // one lane has no injection lane
   if (LANES == 1) begin : g_single_lane
     a_inject_lane_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_inject_lane && !inject_lane_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_lane == '0 && inject_lane_r == '0);
   end
 
   a_region_selected_matches :

@@ -23,6 +23,8 @@ package sk_pkg;
   localparam int TUSER_W = 64;
   localparam int MAX_LANES = 2;
   localparam int LANE_W = 1;
+  // keys of one beat, 0 to MAX_LANES
+  localparam int KEY_COUNT_W = LANE_W + 1;
 
   // pipeline timing, in cycles after the key handshake
   localparam int LATENCY = 40;
@@ -611,6 +613,27 @@ package sk_pkg;
     return bits & ~below;
   endfunction
 
+  // Sum and carry out of a + b + carry, by a Kogge-Stone carry tree, because
+  // synthesis maps + to a ripple chain. Narrower operands are zero-extended
+  // and the unused upper bits fall away in synthesis.
+  localparam int SUM_MAX_W = 64;
+
+  function automatic logic [SUM_MAX_W:0] prefix_add(logic [SUM_MAX_W-1:0] a,
+                                                    logic [SUM_MAX_W-1:0] b, logic carry);
+    logic [SUM_MAX_W-1:0] propagate;
+    logic [SUM_MAX_W-1:0] group_generate;
+    logic [SUM_MAX_W-1:0] group_propagate;
+    propagate = a ^ b;
+    group_generate = a & b;
+    group_generate[0] = group_generate[0] | (propagate[0] & carry);
+    group_propagate = propagate;
+    for (int shift = 1; shift < SUM_MAX_W; shift = shift * 2) begin
+      group_generate  = group_generate | (group_propagate & (group_generate << shift));
+      group_propagate = group_propagate & (group_propagate << shift);
+    end
+    return {group_generate[SUM_MAX_W-1], propagate ^ {group_generate[SUM_MAX_W-2:0], carry}};
+  endfunction
+
   // memories present in a build, by memory ID
   function automatic logic mnt_mem_exists(int index, int trees, int leaf_size);
     int pipeline;
@@ -628,6 +651,19 @@ package sk_pkg;
       present[index] = mnt_mem_exists(index, trees, leaf_size);
     end
     return present;
+  endfunction
+
+  // error reports by memory ID: the memories of the network, then the meter banks
+  localparam int ECC_IDS = int'(MEM_ID_METER) + MAX_LANES * MAX_LANES;
+
+  function automatic logic meter_bank_exists(int index, int lanes);
+    return index >= int'(MEM_ID_METER) && index - int'(MEM_ID_METER) < meter_banks(lanes);
+  endfunction
+
+  // reports that can arrive in one cycle: a key read of every copy and a scrub
+  // read of every memory, and one from each meter bank
+  function automatic int ecc_reports(int lanes);
+    return (lanes + 1) * MNT_MEMS + meter_banks(lanes);
   endfunction
 
   // region and commit control
@@ -778,6 +814,9 @@ package sk_pkg;
     logic bad_key;
     logic route_hit;
     logic route_miss;
+    logic green;
+    logic yellow;
+    logic red;
   } result_events_t;
 
   typedef struct packed {
