@@ -1,13 +1,13 @@
 """Front end, merge and result queue, as the specification states them.
 
-The testbench stubs take each tree's and the spill bank's answer from the key,
-so only the root versions, the merge rules, the route result and the action
-memory are modelled.
+The testbench stubs take each tree's, the spill bank's and the meter's answer
+from the key, so only the root versions, the merge rules, the route result, the
+action memory and the use of the meter's answer are modelled.
 """
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
-LATENCY = 38
+LATENCY = 40
 CREDIT_LIMIT = LATENCY - 2
 IDLE_SLOT = 7
 ADMIT_SLOTS = 8
@@ -15,6 +15,9 @@ ACTION_WORDS = 4
 ACTION_DATA_W = 29
 ACTION_RESET = 3  # redirect to software
 MEM_ID_ACTION = 0x40
+RATE_CLASS_LSB = 9
+RATE_CLASS_MASK = 0xF
+COLOR_RED = 2
 MAX_TREES = 4
 KEY_KEEP_W = 48
 RES_KEEP_W = 8
@@ -119,6 +122,27 @@ class Route:
         )
 
 
+@dataclass(frozen=True)
+class Meter:
+    """The meter result of TUSER bits 34:32."""
+
+    metered: int = 0
+    color: int = 0
+
+    @staticmethod
+    def unpack(word):
+        return Meter(metered=(word >> 32) & 1, color=(word >> 33) & 3)
+
+
+def meter_answer(key):
+    """The meter stub's answer from the key's DSCP: color, drop (red only) and
+    an uncorrectable meter row."""
+    dscp = key["dscp"]
+    color = COLOR_RED if dscp & 3 == 3 else dscp & 3
+    drop = int(bool(dscp >> 2 & 1) and color == COLOR_RED)
+    return color, drop, int(dscp >> 3 == 7)
+
+
 @dataclass
 class Outcome:
     """Everything a key produces, as predicted at its acceptance."""
@@ -133,6 +157,11 @@ class Outcome:
     route: Route = Route()
     route_kind: str = "none"  # "hit", "miss", "no_table" or "error"
     route_notes: list = field(default_factory=list)
+    # the lane's meter request (rule ID, frame length) and class, None when idle
+    meter_request: tuple = None
+    meter_class: int = 0
+    meter: Meter = Meter()
+    fail_action: int = ACTION_RESET
 
 
 @dataclass
@@ -296,7 +325,9 @@ class FrontModel:
         root = self.root
         tag = key["tag"]
         profile = key["profile"]
-        common = dict(accept=cycle, epoch=root.epoch, frame_length=key["frame_length"])
+        common = dict(
+            accept=cycle, epoch=root.epoch, frame_length=key["frame_length"], fail_action=root.fail
+        )
 
         failed_route = dict(route=Route(next_hop=root.fail_hop), route_kind="error")
         if profile >= self.profiles or not full:
@@ -387,11 +418,16 @@ class FrontModel:
             result = Result(tag=tag, action=root.current[profile])
             return Outcome(result=result, kind="miss", **routed, **common)
 
+        common["meter_request"] = (
+            spill["rule_id"] if winner == "spill" else answers[winner]["rule_id"],
+            key["frame_length"],
+        )
         if winner == "spill":
             result = Result(
                 tag=tag, hit=1, spill_hit=1, rule_id=spill["rule_id"], action=spill["action"]
             )
-            return Outcome(result=result, kind="spill_hit", **routed, **common)
+            outcome = Outcome(result=result, kind="spill_hit", **routed, **common)
+            return self.metered(outcome, key, failed_route)
 
         answer = answers[winner]
         row = (answer["action_index"] >> 2) % self.action_rows
@@ -408,4 +444,28 @@ class FrontModel:
         if routed["route_kind"] == "hit":
             notes.append("route_beside_rule_hit")
         result = Result(tag=tag, hit=1, rule_id=answer["rule_id"], action=value)
-        return Outcome(result=result, kind="tree_hit", report=report, **routed, **common)
+        outcome = Outcome(result=result, kind="tree_hit", report=report, **routed, **common)
+        return self.metered(outcome, key, failed_route)
+
+    @staticmethod
+    def metered(outcome, key, failed_route):
+        """A hit of a nonzero rate class takes the meter's answer: its color, red
+        drop, or the fail result for an uncorrectable meter row."""
+        rate_class = outcome.result.action >> RATE_CLASS_LSB & RATE_CLASS_MASK
+        if not rate_class:
+            return outcome
+        outcome.meter_class = rate_class
+        color, drop, uncorrectable = meter_answer(key)
+        if uncorrectable:
+            outcome.result = Result(
+                tag=outcome.result.tag, err_uncorrectable=1, action=outcome.fail_action
+            )
+            outcome.kind = "meter_uncorrectable"
+            outcome.route = failed_route["route"]
+            outcome.route_kind = failed_route["route_kind"]
+            return outcome
+        outcome.meter = Meter(1, color)
+        if drop:
+            outcome.result = replace(outcome.result, action=outcome.result.action & ~3)
+            outcome.route_notes.append("red_drop")
+        return outcome

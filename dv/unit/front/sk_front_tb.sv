@@ -15,7 +15,7 @@ module sk_front_tb
     output logic                        o_key_tready,
     input  logic [     LANES*KEY_W-1:0] i_key_tdata,
     input  logic [LANES*KEY_KEEP_W-1:0] i_key_tkeep,
-    output logic [                 1:0] o_keys_accepted,
+    output logic [     KEY_COUNT_W-1:0] o_keys_accepted,
 
     output logic                        o_res_tvalid,
     input  logic                        i_res_tready,
@@ -102,9 +102,18 @@ module sk_front_tb
     output logic [          LANES-1:0] o_events_bad_key,
     output logic [          LANES-1:0] o_events_route_hit,
     output logic [          LANES-1:0] o_events_route_miss,
+    output logic [          LANES-1:0] o_events_green,
+    output logic [          LANES-1:0] o_events_yellow,
+    output logic [          LANES-1:0] o_events_red,
     output logic [          LANES-1:0] o_stats_valid,
     output logic [LANES*RULE_ID_W-1:0] o_stats_rule_id,
-    output logic [       LANES*16-1:0] o_stats_frame_length
+    output logic [       LANES*16-1:0] o_stats_frame_length,
+
+    output logic [             LANES-1:0] o_meter_req_valid,
+    output logic [   LANES*RULE_ID_W-1:0] o_meter_req_rule_id,
+    output logic [     LANES*FRAME_W-1:0] o_meter_req_frame_length,
+    output logic [             LANES-1:0] o_meter_metered,
+    output logic [LANES*RATE_CLASS_W-1:0] o_meter_rate_class
 );
 
   localparam int STUB_DELAY = STAGE_MERGE - STAGE_CUT0;
@@ -252,6 +261,10 @@ module sk_front_tb
   logic [LANES-1:0] result_push;
   result_t result[LANES];
   route_result_t route[LANES];
+  meter_result_t meter[LANES];
+  meter_req_t meter_req[LANES];
+  meter_class_t meter_class[LANES];
+  meter_rsp_t meter_rsp[LANES];
   result_events_t events[LANES];
   stats_event_t stats[LANES];
 
@@ -312,6 +325,19 @@ module sk_front_tb
       spill_result.action = action_t'({key.vlan, key.protocol, key.ingress_port, key.tcp_flags[1]});
     end
 
+    // meter stub: the key's DSCP field carries the answer at the result stage,
+    // with drop only on red as the meter gives it
+    always_comb begin
+      logic [5:0] dscp;
+      dscp = line[lane][STAGE_RESULT].key.dscp;
+      meter_rsp[lane] = '0;
+      if (line[lane][STAGE_RESULT].valid) begin
+        meter_rsp[lane].color = (dscp[1:0] == 2'd3) ? COLOR_RED : color_e'(dscp[1:0]);
+        meter_rsp[lane].drop = dscp[2] && meter_rsp[lane].color == COLOR_RED;
+        meter_rsp[lane].uncorrectable = &dscp[5:3];
+      end
+    end
+
     sk_merge #(
         .TREES(TREES),
         .RULES(RULES),
@@ -326,9 +352,13 @@ module sk_front_tb
         .o_mnt_status  (mnt_status[lane]),
         .o_report      (report[lane]),
         .o_init_done   (mem_init_done[lane]),
+        .o_meter_req   (meter_req[lane]),
+        .o_meter_class (meter_class[lane]),
+        .i_meter_rsp   (meter_rsp[lane]),
         .o_push        (result_push[lane]),
         .o_result      (result[lane]),
         .o_route       (route[lane]),
+        .o_meter       (meter[lane]),
         .o_events      (events[lane]),
         .o_stats       (stats[lane])
     );
@@ -349,6 +379,7 @@ module sk_front_tb
       .i_keep      (result_push),
       .i_result    (result),
       .i_route     (route),
+      .i_meter     (meter),
       .o_res_tvalid(o_res_tvalid),
       .i_res_tready(i_res_tready),
       .o_res_tdata (o_res_tdata),
@@ -388,9 +419,20 @@ module sk_front_tb
       o_events_bad_key[lane] = events[lane].bad_key;
       o_events_route_hit[lane] = events[lane].route_hit;
       o_events_route_miss[lane] = events[lane].route_miss;
+      o_events_green[lane] = events[lane].green;
+      o_events_yellow[lane] = events[lane].yellow;
+      o_events_red[lane] = events[lane].red;
       o_stats_valid[lane] = stats[lane].valid;
       o_stats_rule_id[lane*RULE_ID_W+:RULE_ID_W] = stats[lane].rule_id;
       o_stats_frame_length[lane*16+:16] = stats[lane].frame_length;
+      o_meter_req_valid[lane] = meter_req[lane].valid;
+      // the request's fields are known only with its valid bit
+      o_meter_req_rule_id[lane*RULE_ID_W+:RULE_ID_W] =
+          meter_req[lane].valid ? meter_req[lane].rule_id : '0;
+      o_meter_req_frame_length[lane*FRAME_W+:FRAME_W] =
+          meter_req[lane].valid ? meter_req[lane].frame_length : '0;
+      o_meter_metered[lane] = meter_class[lane].metered;
+      o_meter_rate_class[lane*RATE_CLASS_W+:RATE_CLASS_W] = meter_class[lane].rate_class;
     end
   end
 

@@ -17,6 +17,7 @@ from front_model import (
     LATENCY,
     MEM_ID_ACTION,
     FrontModel,
+    Meter,
     Result,
     Route,
     pack_key,
@@ -28,7 +29,9 @@ MAX_PROFILES = 64
 
 # cycle offsets after the key handshake
 REPORT_DELAY = 37
-EVENT_DELAY = 37
+EVENT_DELAY = 40
+METER_REQUEST_DELAY = 34
+METER_CLASS_DELAY = 36
 
 # maintenance bus to the action memory's slot and its status back
 MNT_CMD_DELAY = 2
@@ -146,6 +149,8 @@ class FrontBench:
         self.pending_events = {}
         self.pending_status = {}
         self.pending_keys = {}
+        self.pending_requests = {}
+        self.pending_classes = {}
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -375,6 +380,8 @@ class FrontBench:
                 self.credit += 1
                 self.accepts_at[cycle] = outcome
                 self.pending_events[cycle + EVENT_DELAY] = lanes
+                self.pending_requests[cycle + METER_REQUEST_DELAY] = lanes
+                self.pending_classes[cycle + METER_CLASS_DELAY] = lanes
                 if any(o is not None and o.report is not None for o in lanes):
                     self.pending_reports[cycle + REPORT_DELAY] = lanes
             for lane_outcome in lanes:
@@ -386,12 +393,17 @@ class FrontBench:
                     self.seen[note] += 1
                 for tie in lane_outcome.ties:
                     self.seen[f"{tie}_tie"] += 1
+                if lane_outcome.meter.metered:
+                    self.seen[f"color_{lane_outcome.meter.color}"] += 1
+                elif lane_outcome.result.hit:
+                    self.seen["unmetered_hit"] += 1
         self.check_keys_accepted()
 
         self.check_result_port()
         self.check_drain()
         self.check_reports()
         self.check_events()
+        self.check_meter_ports()
         self.check_status()
 
     def check_register_reads(self):
@@ -482,9 +494,11 @@ class FrontBench:
             self.check(lane_tkeep == (1 << RES_KEEP_W) - 1, f"{where}: TKEEP {lane_tkeep:#x}")
             got = Result.unpack(lane_tdata)
             self.check(got == outcome.result, f"{where}: result {got}, expected {outcome.result}")
-            self.check(lane_tuser >> 32 == 0, f"{where}: TUSER {lane_tuser:#x}")
+            self.check(lane_tuser >> 35 == 0, f"{where}: TUSER {lane_tuser:#x}")
             route = Route.unpack(lane_tuser)
             self.check(route == outcome.route, f"{where}: route {route}, expected {outcome.route}")
+            meter = Meter.unpack(lane_tuser)
+            self.check(meter == outcome.meter, f"{where}: meter {meter}, expected {outcome.meter}")
         if tready:
             if cycle == head.accept + LATENCY:
                 self.seen["exact_latency"] += 1
@@ -561,7 +575,7 @@ class FrontBench:
         lanes = self.pending_events.pop(self.cycle, [None] * self.lanes)
         names = (
             "result", "hit", "spill_hit", "miss", "uncorrectable", "bad_key", "route_hit",
-            "route_miss",
+            "route_miss", "green", "yellow", "red",
         )
         vectors = [int(getattr(dut, f"o_events_{name}").value) for name in names]
         stats_valid = int(dut.o_stats_valid.value)
@@ -575,16 +589,20 @@ class FrontBench:
                 self.check(stats == (0,), f"lane {lane}: statistics event without a result")
                 continue
             kind = outcome.kind
-            error = kind in ("uncorrectable", "bad_key")
+            error = kind in ("uncorrectable", "bad_key", "meter_uncorrectable")
+            metered, color = outcome.meter.metered, outcome.meter.color
             expect = (
                 1,
                 int(kind in ("tree_hit", "spill_hit")),
                 int(kind == "spill_hit"),
                 int(kind == "miss"),
-                int(kind == "uncorrectable"),
+                int(kind in ("uncorrectable", "meter_uncorrectable")),
                 int(kind == "bad_key"),
                 int(not error and outcome.route.route_hit),
                 int(not error and not outcome.route.route_hit),
+                int(metered and color == 0),
+                int(metered and color == 1),
+                int(metered and color == 2),
             )
             self.check(got == expect, f"lane {lane}: events {got}, expected {expect}")
             if outcome.result.hit:
@@ -599,6 +617,31 @@ class FrontBench:
                 )
             else:
                 self.check(stats == (0,), f"lane {lane}: statistics event for a result without a hit")
+
+    def check_meter_ports(self):
+        """The winner sent to the meter at the action read and its class two
+        cycles later, for each lane."""
+        dut = self.dut
+        requests = self.pending_requests.pop(self.cycle, [None] * self.lanes)
+        classes = self.pending_classes.pop(self.cycle, [None] * self.lanes)
+        valid = int(dut.o_meter_req_valid.value)
+        rule_ids = int(dut.o_meter_req_rule_id.value)
+        lengths = int(dut.o_meter_req_frame_length.value)
+        metered = int(dut.o_meter_metered.value)
+        rate_classes = int(dut.o_meter_rate_class.value)
+        for lane in range(self.lanes):
+            outcome = requests[lane]
+            want = outcome.meter_request if outcome is not None else None
+            got = None
+            if valid >> lane & 1:
+                got = (rule_ids >> (15 * lane) & 0x7FFF, lengths >> (16 * lane) & 0xFFFF)
+            self.check(got == want, f"lane {lane}: meter request {got}, expected {want}")
+            outcome = classes[lane]
+            want = outcome.meter_class if outcome is not None else 0
+            got = (metered >> lane & 1, rate_classes >> (4 * lane) & 0xF)
+            self.check(
+                got == (int(want != 0), want), f"lane {lane}: meter class {got}, expected {want}"
+            )
 
     # sequences
     async def reset(self, cycles=4):
@@ -926,8 +969,9 @@ async def test_commit_version(dut):
 
 @cocotb.test()
 async def test_merge_rules(dut):
-    """Ties between trees and the spill bank, misses, bad keys and errors on the
-    tree path and on the action read, against the model."""
+    """Ties between trees and the spill bank, misses, bad keys, errors on the
+    tree path and on the action read, and the meter's colors, red drop and
+    failures, against the model."""
     bench = await start(dut, 37)
     rng = bench.rng
     rows = 32
@@ -987,6 +1031,7 @@ async def test_merge_rules(dut):
 
     cases = ["spill_hit", "tree_hit", "miss", "uncorrectable", "report", "spill_tie"]
     cases += ["landed", "scrub_freed"]
+    cases += ["color_0", "color_1", "color_2", "red_drop", "meter_uncorrectable", "unmetered_hit"]
     cases += [f"report_lane{lane}" for lane in range(bench.lanes)]
     if profiles < MAX_PROFILES:
         cases.append("bad_key")
