@@ -7,7 +7,7 @@ SLVERR = 2
 DECERR = 3
 
 ID_VALUE = 0x534B0100
-LATENCY = 38
+LATENCY = 40
 ACTION_MASK = (1 << 29) - 1
 ACTION_RESET = 3
 DESC_HIGH_MASK = (1 << 22) - 1
@@ -53,6 +53,37 @@ STATS_BYTES_HI = 0x410
 STATS_FLAGS = 0x414
 ROUTE_SELECT = 0x500
 DEFAULT_NEXT_HOP = 0x600
+METER_CMD = 0x700
+METER_CLASS = 0x704
+METER_PEAK_FINISH = 0x708
+METER_COMMIT_FINISH = 0x70C
+METER_APPLY = 0x710
+METER_CONTROL = 0x714
+METER_SWEEP = 0x718
+
+# meter profile k from 1 to 15: field f at METER_PROFILE + 32 k + 4 f
+METER_PROFILE = 0x800
+METER_PROFILE_STRIDE = 32
+METER_PROFILES = 16
+METER_PEAK_RATE = METER_PROFILE
+METER_COMMIT_RATE = METER_PROFILE + 0x4
+METER_PEAK_BURST = METER_PROFILE + 0x8
+METER_COMMIT_BURST = METER_PROFILE + 0xC
+METER_PROFILE_CONTROL = METER_PROFILE + 0x10
+METER_PEAK_CLOCK = METER_PROFILE + 0x14
+METER_COMMIT_CLOCK = METER_PROFILE + 0x18
+METER_FIELDS = (
+    METER_PEAK_RATE, METER_COMMIT_RATE, METER_PEAK_BURST, METER_COMMIT_BURST,
+    METER_PROFILE_CONTROL, METER_PEAK_CLOCK, METER_COMMIT_CLOCK,
+)
+# staged fields in register order, with their masks
+METER_STAGED = (METER_PEAK_RATE, METER_COMMIT_RATE, METER_PEAK_BURST, METER_COMMIT_BURST,
+                METER_PROFILE_CONTROL)
+METER_RATE_MASK = (1 << 31) - 1
+METER_BURST_MASK = (1 << 25) - 1
+METER_MASKS = (METER_RATE_MASK, METER_RATE_MASK, METER_BURST_MASK, METER_BURST_MASK, 1)
+METER_OP_READ = 0
+METER_OP_UNUSED = 3
 
 # route forms of DESC_WRITE and COMMIT
 ROUTE_FORM = 1 << 31
@@ -82,21 +113,27 @@ COUNT_COMMIT_REFUSALS = 9
 COUNT_LOST_REPORTS = 10
 COUNT_ROUTE_HITS = 11
 COUNT_ROUTE_MISSES = 12
-COUNTER_SLOTS = 13
+COUNT_GREEN = 13
+COUNT_YELLOW = 14
+COUNT_RED = 15
+COUNTER_SLOTS = 16
 MAPPED_COUNTERS = tuple(range(COUNTER_SLOTS))
 
-# result event bits of one lane, key in the top bit; lane l on bits from 9 l
-EVENT_BITS = 9
-EVENT_KEY = 8
+# result event bits of one lane, key in the top bit; lane l on bits from 12 l
+EVENT_BITS = 12
+EVENT_KEY = 11
 EVENT_COUNTERS = {
-    7: COUNT_RESULTS,
-    6: COUNT_HITS,
-    5: COUNT_SPILL_HITS,
-    4: COUNT_MISSES,
-    3: COUNT_UNCORRECTABLE,
-    2: COUNT_BAD_KEYS,
-    1: COUNT_ROUTE_HITS,
-    0: COUNT_ROUTE_MISSES,
+    10: COUNT_RESULTS,
+    9: COUNT_HITS,
+    8: COUNT_SPILL_HITS,
+    7: COUNT_MISSES,
+    6: COUNT_UNCORRECTABLE,
+    5: COUNT_BAD_KEYS,
+    4: COUNT_ROUTE_HITS,
+    3: COUNT_ROUTE_MISSES,
+    2: COUNT_GREEN,
+    1: COUNT_YELLOW,
+    0: COUNT_RED,
 }
 
 INT_COMMIT_REFUSED = 1 << 0
@@ -109,16 +146,17 @@ INT_IMPLEMENTED = 0x1F
 READ_ONLY = {
     ID, CONFIG0, CONFIG1, STATUS, COMMIT_STATUS, REGION_STATE, SPILL_STATE, SCRUB_PASSES,
     CORR_LAST, UE_LOG, UE_LOG_STATUS, STATS_STATUS, STATS_PACKETS, STATS_BYTES_LO,
-    STATS_BYTES_HI, STATS_FLAGS,
+    STATS_BYTES_HI, STATS_FLAGS, METER_SWEEP, METER_PEAK_CLOCK, METER_COMMIT_CLOCK,
 }
-WRITE_ONLY = {COMMIT, DESC_WRITE, SPILL_LOAD, SPILL_DISARM, STATS_CMD}
+WRITE_ONLY = {COMMIT, DESC_WRITE, SPILL_LOAD, SPILL_DISARM, STATS_CMD, METER_CMD, METER_APPLY}
 SINGLE = {
     ID, CONFIG0, CONFIG1, STATUS, INT_STATUS, INT_ENABLE, FAIL_ACTION, FAIL_NEXT_HOP, COMMIT,
     COMMIT_STATUS,
     DESC_DATA0, DESC_DATA1, DESC_WRITE, REGION_SELECT, REGION_BOUNDS, REGION_STATE, SPILL_LOAD,
     SPILL_DISARM, SPILL_SELECT, SPILL_STATE, SCRUB_CONTROL, SCRUB_PASSES, INJECT, INJECT_POS,
     CORR_LAST, UE_LOG, UE_LOG_STATUS, STATS_CMD, STATS_STATUS, STATS_PACKETS, STATS_BYTES_LO,
-    STATS_BYTES_HI, STATS_FLAGS,
+    STATS_BYTES_HI, STATS_FLAGS, METER_CMD, METER_CLASS, METER_PEAK_FINISH, METER_COMMIT_FINISH,
+    METER_APPLY, METER_CONTROL, METER_SWEEP,
 }
 
 
@@ -146,6 +184,10 @@ def decode(address):
         index = (word - COUNTERS) // 4
         if index in MAPPED_COUNTERS:
             return COUNTERS, index
+    if METER_PROFILE <= word < METER_PROFILE + METER_PROFILE_STRIDE * METER_PROFILES:
+        profile, offset = divmod(word - METER_PROFILE, METER_PROFILE_STRIDE)
+        if profile and offset // 4 < len(METER_FIELDS):
+            return METER_FIELDS[offset // 4], profile
     return None, 0
 
 
@@ -181,6 +223,7 @@ class Snapshot:
     epoch: int
     ecc: dict
     stats: dict
+    meter: dict
 
 
 @dataclass
@@ -206,6 +249,11 @@ class CsrModel:
     wait_load: bool = False
     wait_stats: bool = False
     stats_rule: int = 0
+    wait_meter: bool = False
+    meter_cmd: dict = None
+    wait_apply: bool = False
+    apply_from: int = 0
+    meter_op: int = 0
 
     def __post_init__(self):
         self.reset()
@@ -230,6 +278,11 @@ class CsrModel:
             "inject_lane": 0,
             "inject_pos0": 0,
             "inject_pos1": 0,
+            "meter_class": 0,
+            "meter_peak_finish": 0,
+            "meter_commit_finish": 0,
+            "meter_sweep": 1,
+            "meter_profiles": [[0] * len(METER_STAGED) for _ in range(METER_PROFILES)],
         }
         self.counts = [0] * COUNTER_SLOTS
         self.event_pipe = [0] * COUNTER_SLOTS
@@ -241,6 +294,11 @@ class CsrModel:
         self.wait_load = False
         self.wait_stats = False
         self.stats_rule = 0
+        self.wait_meter = False
+        self.meter_cmd = None
+        self.wait_apply = False
+        self.apply_from = 0
+        self.meter_op = 0
 
     # selections as the registers hold them
     def region_key(self):
@@ -259,6 +317,8 @@ class CsrModel:
     def write_slot_free(self, bready):
         if self.wait_commit or self.wait_bounds or self.wait_load or self.wait_stats:
             return False
+        if self.wait_meter or self.wait_apply:
+            return False
         return not self.b_valid or bool(bready)
 
     def b_offer(self, commit_rsp_valid, commit_code):
@@ -272,6 +332,21 @@ class CsrModel:
         if self.wait_stats and not snap_busy:
             return self.stats_rule
         return None
+
+    def meter_offer(self, cycle):
+        """The meter command offered in this cycle: (op, rule, class, peak finish,
+        commit finish), or None. It is offered from the second cycle after the
+        handshake until the meter takes it."""
+        command = self.meter_cmd
+        if command is None or cycle < command["from"]:
+            return None
+        r = self.registers
+        return (command["op"], command["rule"], r["meter_class"], r["meter_peak_finish"],
+                r["meter_commit_finish"])
+
+    def apply_due(self, cycle, ready):
+        """The apply pulse: from the second cycle after the handshake, once the meter is ready."""
+        return self.wait_apply and cycle >= self.apply_from and bool(ready)
 
     def expect_command(self, cycle, command):
         assert cycle not in self.commands, "model issued two commands for one cycle"
@@ -391,6 +466,28 @@ class CsrModel:
             self.wait_stats = True
             self.stats_rule = rule
             return None
+        elif name == METER_CMD:
+            rule, op = data & RULE_ID_MASK, data >> 16 & 3
+            if rule >= p.rules or op == METER_OP_UNUSED:
+                return SLVERR
+            self.wait_meter = True
+            self.meter_cmd = {"from": cycle + 2, "op": op, "rule": rule}
+            return None
+        elif name == METER_APPLY:
+            self.wait_apply = True
+            self.apply_from = cycle + 2
+            return None
+        elif name == METER_CLASS:
+            r["meter_class"] = data & 0xF
+        elif name == METER_PEAK_FINISH:
+            r["meter_peak_finish"] = data
+        elif name == METER_COMMIT_FINISH:
+            r["meter_commit_finish"] = data
+        elif name == METER_CONTROL:
+            r["meter_sweep"] = data & 1
+        elif name in METER_STAGED:
+            field_index = METER_STAGED.index(name)
+            r["meter_profiles"][index][field_index] = data & METER_MASKS[field_index]
         return OKAY
 
     def edge(self, cycle, inputs, handshake):
@@ -428,6 +525,23 @@ class CsrModel:
             self.b_resp = OKAY if inputs["spill_load_ok"] else SLVERR
         if self.snap_due(inputs["snap_busy"]) is not None:
             self.wait_stats = False
+            self.b_valid = True
+            self.b_resp = OKAY
+
+        # a meter command answers the cycle after it is done, an apply after its pulse
+        if self.meter_offer(cycle) is not None and inputs["meter_cmd_ready"]:
+            self.meter_op = self.meter_cmd["op"]
+            self.meter_cmd = None
+        if self.wait_meter and inputs["meter_done"]:
+            read = self.meter_op == METER_OP_READ
+            self.wait_meter = False
+            self.b_valid = True
+            self.b_resp = SLVERR if read and inputs["meter_uncorrectable"] else OKAY
+            if read:
+                (r["meter_class"], r["meter_peak_finish"],
+                 r["meter_commit_finish"]) = inputs["meter_row"]
+        if self.apply_due(cycle, inputs["meter_apply_ready"]):
+            self.wait_apply = False
             self.b_valid = True
             self.b_resp = OKAY
 
@@ -473,6 +587,7 @@ class CsrModel:
     def snapshot(self, stubs, inputs):
         r = dict(self.registers)
         r["stage"] = list(self.registers["stage"])
+        r["meter_profiles"] = [list(fields) for fields in self.registers["meter_profiles"]]
         key = self.region_key()
         return Snapshot(
             registers=r,
@@ -491,6 +606,7 @@ class CsrModel:
             epoch=inputs["epoch"],
             ecc=stubs.ecc_view(),
             stats=stubs.stats_view(),
+            meter=stubs.meter_view(),
         )
 
     def read(self, address, snap):
@@ -596,4 +712,20 @@ class CsrModel:
             return stats["bytes"] >> 32 & 0xFF, OKAY
         if name == STATS_FLAGS:
             return stats["flags"], OKAY
+        if name == METER_CLASS:
+            return r["meter_class"], OKAY
+        if name == METER_PEAK_FINISH:
+            return r["meter_peak_finish"], OKAY
+        if name == METER_COMMIT_FINISH:
+            return r["meter_commit_finish"], OKAY
+        if name == METER_CONTROL:
+            return r["meter_sweep"], OKAY
+        if name == METER_SWEEP:
+            return snap.meter["passes"], OKAY
+        if name in METER_STAGED:
+            return r["meter_profiles"][index][METER_STAGED.index(name)], OKAY
+        if name == METER_PEAK_CLOCK:
+            return snap.meter["clocks"][index][0], OKAY
+        if name == METER_COMMIT_CLOCK:
+            return snap.meter["clocks"][index][1], OKAY
         raise AssertionError(f"read of {address:#x} not modelled")

@@ -109,7 +109,7 @@ module sk_csr_tb
     // status and events
     input  logic                                    init_done,
     input  logic                                    update_idle,
-    input  logic [                             1:0] keys_accepted,
+    input  logic [                 KEY_COUNT_W-1:0] keys_accepted,
     input  logic [LANES*$bits(result_events_t)-1:0] events,
     input  logic                                    image_error,
     input  logic [                     EPOCH_W-1:0] epoch,
@@ -122,7 +122,7 @@ module sk_csr_tb
     output logic                 inject,
     output logic                 inject_arm,
     output logic [ MEM_ID_W-1:0] inject_mem_id,
-    output logic                 inject_lane,
+    output logic [   LANE_W-1:0] inject_lane,
     output logic                 inject_two,
     output logic [INJ_POS_W-1:0] inject_pos0,
     output logic [INJ_POS_W-1:0] inject_pos1,
@@ -131,13 +131,13 @@ module sk_csr_tb
     input  logic                 corr_last_valid,
     input  logic [ MEM_ID_W-1:0] corr_last_mem_id,
     input  logic [    ROW_W-1:0] corr_last_row,
-    input  logic                 corr_last_lane,
+    input  logic [   LANE_W-1:0] corr_last_lane,
     output logic                 ue_pop,
     input  logic                 ue_head_valid,
     input  logic                 ue_head_scrub,
     input  logic [ MEM_ID_W-1:0] ue_head_mem_id,
     input  logic [    ROW_W-1:0] ue_head_row,
-    input  logic                 ue_head_lane,
+    input  logic [   LANE_W-1:0] ue_head_lane,
     input  logic [          3:0] ue_count,
     input  logic [         15:0] ue_lost,
     input  logic                 uncorrectable,
@@ -152,7 +152,28 @@ module sk_csr_tb
     input  logic [         31:0] snap_packets,
     input  logic [         39:0] snap_bytes,
     input  logic [          1:0] snap_flags,
-    input  logic                 stats_saturated
+    input  logic                 stats_saturated,
+
+    // meters
+    output logic                                             meter_cmd_valid,
+    output logic [                                      1:0] meter_cmd_op,
+    output logic [                            RULE_ID_W-1:0] meter_cmd_rule_id,
+    output logic [                         RATE_CLASS_W-1:0] meter_cmd_class,
+    output logic [                              METER_W-1:0] meter_cmd_peak_finish,
+    output logic [                              METER_W-1:0] meter_cmd_commit_finish,
+    input  logic                                             meter_cmd_ready,
+    input  logic                                             meter_done,
+    input  logic                                             meter_uncorrectable,
+    input  logic [                         RATE_CLASS_W-1:0] meter_row_class,
+    input  logic [                              METER_W-1:0] meter_row_peak_finish,
+    input  logic [                              METER_W-1:0] meter_row_commit_finish,
+    output logic [METER_PROFILES*$bits(meter_profile_t)-1:0] meter_profiles,
+    output logic                                             meter_apply,
+    input  logic                                             meter_apply_ready,
+    input  logic [               METER_PROFILES*METER_W-1:0] meter_peak_clocks,
+    input  logic [               METER_PROFILES*METER_W-1:0] meter_commit_clocks,
+    output logic                                             meter_sweep_enable,
+    input  logic [                                     31:0] meter_sweep_passes
 );
 
   desc_write_t desc_write;
@@ -168,6 +189,25 @@ module sk_csr_tb
   mem_e region_mem_sel;
   spill_load_t spill_load;
   spill_disarm_t spill_disarm;
+  meter_cmd_t meter_cmd;
+  meter_cmd_rsp_t meter_cmd_rsp;
+  meter_profile_t meter_profile[METER_PROFILES];
+  logic [METER_W-1:0] meter_peak_clock[METER_PROFILES];
+  logic [METER_W-1:0] meter_commit_clock[METER_PROFILES];
+
+  always_comb begin
+    meter_cmd_rsp.done = meter_done;
+    meter_cmd_rsp.uncorrectable = meter_uncorrectable;
+    meter_cmd_rsp.row.rate_class = meter_row_class;
+    meter_cmd_rsp.row.peak_finish = meter_row_peak_finish;
+    meter_cmd_rsp.row.commit_finish = meter_row_commit_finish;
+    for (int profile = 0; profile < METER_PROFILES; profile++) begin
+      meter_peak_clock[profile] = meter_peak_clocks[profile*METER_W+:METER_W];
+      meter_commit_clock[profile] = meter_commit_clocks[profile*METER_W+:METER_W];
+      meter_profiles[profile*$bits(meter_profile_t)+:$bits(meter_profile_t)] =
+          meter_profile[profile];
+    end
+  end
 
   assign commit_rsp = '{valid: commit_rsp_valid, code: commit_code_e'(commit_rsp_code)};
 
@@ -289,7 +329,17 @@ module sk_csr_tb
       .i_snap_bytes         (snap_bytes),
       .i_snap_flags         (snap_flags),
       .i_stats_saturated    (stats_saturated),
-      .o_irq                (irq)
+      .o_irq                (irq),
+      .o_meter_cmd          (meter_cmd),
+      .i_meter_cmd_ready    (meter_cmd_ready),
+      .i_meter_cmd_rsp      (meter_cmd_rsp),
+      .o_meter_profiles     (meter_profile),
+      .o_meter_apply        (meter_apply),
+      .i_meter_apply_ready  (meter_apply_ready),
+      .i_meter_peak_clock   (meter_peak_clock),
+      .i_meter_commit_clock (meter_commit_clock),
+      .o_meter_sweep_enable (meter_sweep_enable),
+      .i_meter_sweep_passes (meter_sweep_passes)
   );
 
   assign desc_write_valid = desc_write.valid;
@@ -332,5 +382,11 @@ module sk_csr_tb
   assign spill_load_data = spill_load.data;
   assign spill_disarm_valid = spill_disarm.valid;
   assign spill_disarm_entry = spill_disarm.entry;
+  assign meter_cmd_valid = meter_cmd.valid;
+  assign meter_cmd_op = meter_cmd.op;
+  assign meter_cmd_rule_id = meter_cmd.rule_id;
+  assign meter_cmd_class = meter_cmd.row.rate_class;
+  assign meter_cmd_peak_finish = meter_cmd.row.peak_finish;
+  assign meter_cmd_commit_finish = meter_cmd.row.commit_finish;
 
 endmodule

@@ -60,6 +60,8 @@ COMMAND_SIGNALS = {
 }
 
 LOG_DEPTH = 8
+METER_PROFILE_W = 113
+METER_W = 32
 
 
 class Stubs:
@@ -82,6 +84,10 @@ class Stubs:
         self.log_rate = 0.05
         self.ecc_churn = True
         self.stats_busy_cycles = (1, 10)
+        self.meter_ready_rate = 0.5
+        self.meter_done_cycles = (1, 8)
+        self.meter_error_rate = 0.2
+        self.apply_ready_rate = 0.3
         self.reset()
 
     def reset(self):
@@ -100,6 +106,34 @@ class Stubs:
         self.snap_end = None
         self.snap_valid = 0
         self.snap_counts = (0, 0, 0)
+        self.meter_done = None
+        self.meter_passes = 0
+        self.meter_clocks = [(0, 0)] * m.METER_PROFILES
+
+    def meter_view(self):
+        return {"passes": self.meter_passes, "clocks": list(self.meter_clocks)}
+
+    def meter_take(self, cycle, op):
+        """The meter takes a command and reports it done a few cycles later. A read
+        of an uncorrectable row returns the full row, and a write or reset
+        returns a row that the registers must ignore."""
+        rng = self.rng
+        low, high = self.meter_done_cycles
+        uncorrectable = int(rng.random() < self.meter_error_rate)
+        if op == m.METER_OP_READ and uncorrectable:
+            row = (0, 0, 0)
+        else:
+            row = (rng.getrandbits(4), rng.getrandbits(32), rng.getrandbits(32))
+        self.meter_done = (cycle + rng.randint(low, high), uncorrectable, row)
+
+    def meter_churn(self):
+        rng = self.rng
+        if rng.random() < 0.05:
+            self.meter_passes = (self.meter_passes + 1) & 0xFFFFFFFF
+        self.meter_clocks = [
+            (rng.getrandbits(32), rng.getrandbits(32)) if profile and rng.random() < 0.5 else clocks
+            for profile, clocks in enumerate(self.meter_clocks)
+        ]
 
     def ecc_view(self):
         return {
@@ -235,6 +269,9 @@ class CsrBench:
         self.pops = 0
         self.ue_reads = 0
         self.snap_cycles = []
+        self.meter_takes = []
+        self.meter_dones = []
+        self.apply_cycles = []
         self.idle_inputs()
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
 
@@ -252,7 +289,10 @@ class CsrBench:
             "corr_last_valid corr_last_mem_id corr_last_row corr_last_lane ue_head_valid "
             "ue_head_scrub ue_head_lane "
             "ue_head_mem_id ue_head_row ue_count ue_lost uncorrectable log_overflow lost_count "
-            "snap_busy snap_valid snap_packets snap_bytes snap_flags stats_saturated"
+            "snap_busy snap_valid snap_packets snap_bytes snap_flags stats_saturated "
+            "meter_cmd_ready meter_done meter_uncorrectable meter_row_class meter_row_peak_finish "
+            "meter_row_commit_finish meter_apply_ready meter_peak_clocks meter_commit_clocks "
+            "meter_sweep_passes"
         ).split():
             getattr(dut, name).value = 0
 
@@ -406,6 +446,30 @@ class CsrBench:
         dut.stats_saturated.value = stats_saturated
         dut.lost_count.value = lost_count
 
+        # meter unit
+        meter_ready = int(rng.random() < stubs.meter_ready_rate)
+        apply_ready = int(rng.random() < stubs.apply_ready_rate)
+        meter_done, meter_uncorrectable, meter_row = 0, 0, (0, 0, 0)
+        if stubs.meter_done is not None and stubs.meter_done[0] == cycle:
+            _, meter_uncorrectable, meter_row = stubs.meter_done
+            meter_done = 1
+            stubs.meter_done = None
+            self.meter_dones.append(cycle)
+        meter = stubs.meter_view()
+        dut.meter_cmd_ready.value = meter_ready
+        dut.meter_apply_ready.value = apply_ready
+        dut.meter_done.value = meter_done
+        dut.meter_uncorrectable.value = meter_uncorrectable
+        (dut.meter_row_class.value, dut.meter_row_peak_finish.value,
+         dut.meter_row_commit_finish.value) = meter_row
+        dut.meter_sweep_passes.value = meter["passes"]
+        dut.meter_peak_clocks.value = sum(
+            peak << (METER_W * profile) for profile, (peak, _) in enumerate(meter["clocks"])
+        )
+        dut.meter_commit_clocks.value = sum(
+            commit << (METER_W * profile) for profile, (_, commit) in enumerate(meter["clocks"])
+        )
+
         # master: address and data together, or data a little late
         if self.current_write is None and self.write_queue:
             self.current_write = self.write_queue.popleft()
@@ -457,6 +521,11 @@ class CsrBench:
             "stats_saturated": stats_saturated,
             "lost_count": lost_count,
             "snap_busy": stats["busy"],
+            "meter_cmd_ready": meter_ready,
+            "meter_done": meter_done,
+            "meter_uncorrectable": meter_uncorrectable,
+            "meter_row": meter_row,
+            "meter_apply_ready": apply_ready,
             **self.status,
         }
         snap = model.snapshot(stubs, inputs)
@@ -490,6 +559,7 @@ class CsrBench:
             if pop:
                 self.pop_cycles.add(cycle)
                 self.pops += 1
+            self.check_meter_outputs(meter_ready, apply_ready)
             expect_ready = int(awvalid and wvalid and model.write_slot_free(bready))
             self.check(awready == expect_ready, f"awready {awready}, expected {expect_ready}")
             self.check(wready == awready, "wready differs from awready")
@@ -531,6 +601,7 @@ class CsrBench:
 
         if self.rst_n and not in_reset_busy:
             self.stub_edge(commit_valid)
+            stubs.meter_churn()
             if snap:
                 stubs.start_snapshot(cycle)
             else:
@@ -567,6 +638,20 @@ class CsrBench:
         self.command_log.extend(seen)
         self.observed_commands = seen
 
+        # staged meter profiles and the sweep enable, as the registers hold them
+        profiles = int(dut.meter_profiles.value)
+        for profile in range(m.METER_PROFILES):
+            word = profiles >> (METER_PROFILE_W * profile)
+            got = []
+            position = 0
+            for mask in m.METER_MASKS:
+                got.append(word >> position & mask)
+                position += mask.bit_length()
+            want = model.registers["meter_profiles"][profile]
+            self.check(got == want, f"meter profile {profile}: {got}, expected {want}")
+        sweep = int(dut.meter_sweep_enable.value)
+        self.check(sweep == model.registers["meter_sweep"], f"meter sweep enable {sweep}")
+
         # interrupt follows the visible registers
         self.check(int(dut.irq.value) == model.irq(), f"irq {int(dut.irq.value)}, expected {model.irq()}")
 
@@ -592,6 +677,28 @@ class CsrBench:
         due = (cycle - 1) in self.pop_due
         self.pop_due.discard(cycle - 1)
         self.check(popped == due, f"log pop {int(popped)}, log read {int(due)}")
+
+    def check_meter_outputs(self, meter_ready, apply_ready):
+        """The meter command and the apply pulse in this cycle, against the model."""
+        dut = self.dut
+        cycle = self.cycle
+        offer = self.model.meter_offer(cycle)
+        valid = int(dut.meter_cmd_valid.value)
+        self.check(valid == int(offer is not None), f"meter command valid {valid}, expected {offer}")
+        if valid and offer is not None:
+            got = tuple(
+                int(getattr(dut, f"meter_cmd_{name}").value)
+                for name in ("op", "rule_id", "class", "peak_finish", "commit_finish")
+            )
+            self.check(got == offer, f"meter command {got}, expected {offer}")
+            if meter_ready:
+                self.stubs.meter_take(cycle, offer[0])
+                self.meter_takes.append((cycle, offer))
+        apply = int(dut.meter_apply.value)
+        expect = int(self.model.apply_due(cycle, apply_ready))
+        self.check(apply == expect, f"meter apply {apply}, expected {expect}")
+        if apply:
+            self.apply_cycles.append(cycle)
 
     def stub_edge(self, commit_valid):
         """The stubs act on the commands seen in this cycle."""
@@ -637,6 +744,8 @@ def all_offsets(params):
     offsets += [m.COUNTERS + 4 * i for i in range(16)]
     offsets += [m.SCRUB_CONTROL + 4 * i for i in range(16)]
     offsets += [m.STATS_CMD + 4 * i for i in range(8)]
+    offsets += [m.METER_CMD + 4 * i for i in range(8)]
+    offsets += [m.METER_PROFILE + 4 * i for i in range(m.METER_PROFILES * 8)]
     return sorted(set(offsets))
 
 
@@ -674,7 +783,9 @@ def random_write(bench):
                 m.SPILL_STAGE + 4 * rng.randrange(16), m.DEFAULT_ACTION + 4 * rng.randrange(64),
                 m.SCRUB_CONTROL, m.INJECT, m.INJECT_POS, m.STATS_CMD, m.UE_LOG, m.STATS_STATUS,
                 m.FAIL_NEXT_HOP, m.ROUTE_SELECT + 4 * rng.randrange(64),
-                m.DEFAULT_NEXT_HOP + 4 * rng.randrange(64),
+                m.DEFAULT_NEXT_HOP + 4 * rng.randrange(64), m.METER_CMD, m.METER_CLASS,
+                m.METER_PEAK_FINISH, m.METER_COMMIT_FINISH, m.METER_APPLY, m.METER_CONTROL,
+                m.METER_SWEEP, m.METER_PROFILE + 4 * rng.randrange(m.METER_PROFILES * 8),
             ]
         )
     if address == m.DESC_WRITE or address == m.COMMIT:
@@ -692,6 +803,9 @@ def random_write(bench):
         data = rng.randrange(64) | rng.randrange(p.profiles + 2) << 8
     elif address == m.STATS_CMD:
         data = rng.randrange(p.rules) if rng.random() < 0.8 else rng.getrandbits(32)
+    elif address == m.METER_CMD:
+        data = rng.randrange(p.rules) if rng.random() < 0.8 else rng.getrandbits(15)
+        data |= rng.randrange(4) << 16
     else:
         data = rng.getrandbits(32)
     strobe = 0xF if rng.random() < 0.93 else rng.randrange(15)
@@ -731,7 +845,7 @@ async def reset_values(dut):
     assert by_address[m.COUNTERS + 4 * 10]["resp"] == m.OKAY
     assert by_address[m.COUNTERS + 4 * 12]["resp"] == m.OKAY
     for index in (13, 14, 15):
-        assert by_address[m.COUNTERS + 4 * index]["resp"] == m.DECERR
+        assert by_address[m.COUNTERS + 4 * index]["resp"] == m.OKAY
     assert by_address[m.CONFIG1]["data"] >> 25 & 0x1F == bench.params.route_tables
     assert by_address[m.CONFIG1]["data"] >> m.CONFIG1_LANES_LSB == bench.params.lanes - 1
     assert (by_address[m.FAIL_NEXT_HOP]["data"], by_address[m.FAIL_NEXT_HOP]["resp"]) == (0, m.OKAY)
@@ -756,7 +870,7 @@ async def write_refusals(dut):
     writes = [
         bench.queue_write(m.ID, 1),
         bench.queue_write(m.COUNTERS, 1),
-        bench.queue_write(m.COUNTERS + 4 * 13, 1),
+        bench.queue_write(m.METER_PROFILE + 4, 1),
         bench.queue_write(0x0308, 1),
         bench.queue_write(m.SPILL_SELECT, 5, strobe=0x7),
         bench.queue_write(m.DESC_WRITE, p.profiles),
@@ -890,6 +1004,7 @@ async def interrupts_and_counters(dut):
     counts = [r["data"] for r in bench.read_results[-len(m.MAPPED_COUNTERS):]]
     assert counts[0] > 100 and counts[m.COUNT_COMMIT_REFUSALS] > 0, counts
     assert counts[m.COUNT_ROUTE_HITS] > 0 and counts[m.COUNT_ROUTE_MISSES] > 0, counts
+    assert all(counts[index] > 0 for index in (m.COUNT_GREEN, m.COUNT_YELLOW, m.COUNT_RED)), counts
     assert counts[m.COUNT_CORRECTED] > 0, counts
     # several reports lost in one cycle count one each
     assert counts[m.COUNT_LOST_REPORTS] > 130, counts
@@ -1158,3 +1273,86 @@ async def lane_registers(dut):
         shown = lane if lanes > 1 else 0
         assert corr_last["data"] >> m.ERR_LANE_BIT & 1 == shown, (lane, corr_last)
         assert log["data"] >> 31 and log["data"] >> m.ERR_LANE_BIT & 1 == shown, (lane, log)
+
+
+def meter_profile_address(profile, field):
+    return m.METER_PROFILE + m.METER_PROFILE_STRIDE * profile + field
+
+
+@cocotb.test()
+async def meter_registers(dut):
+    """Meter registers: reset values, the staged profiles and their unmapped
+    words, commands held until the meter reports them done, applies held until
+    the meter is ready, and the clocks as sampled after the address handshake."""
+    bench = await start(dut, 16)
+    rng = bench.rng
+    p = bench.params
+
+    # reset values, then every staged field written with random data and read back
+    resets = [bench.queue_read(address) for address in (
+        m.METER_CLASS, m.METER_PEAK_FINISH, m.METER_COMMIT_FINISH, m.METER_CONTROL,
+        m.METER_SWEEP, m.METER_CMD, m.METER_APPLY)]
+    unmapped = [bench.queue_read(meter_profile_address(0, 4 * field)) for field in range(8)]
+    unmapped += [bench.queue_read(meter_profile_address(profile, 0x1C)) for profile in range(16)]
+    unmapped.append(bench.queue_write(meter_profile_address(0, 0), 1))
+    unmapped.append(bench.queue_write(meter_profile_address(5, 0x1C), 1))
+    await bench.drain()
+    staged = []
+    for profile in range(1, m.METER_PROFILES):
+        for field in m.METER_STAGED:
+            address = field + m.METER_PROFILE_STRIDE * profile
+            bench.queue_write(address, rng.getrandbits(32))
+            staged.append(bench.queue_read(address))
+    read_only = [bench.queue_write(address, 1) for address in (
+        m.METER_SWEEP, meter_profile_address(3, 0x14), meter_profile_address(3, 0x18))]
+    await bench.drain()
+
+    # commands of every op, refused ones, and reads whose rows are uncorrectable
+    commands = []
+    for _ in range(60):
+        bench.stubs.meter_ready_rate = rng.choice([0.1, 0.5, 1.0])
+        bench.stubs.meter_done_cycles = rng.choice([(1, 1), (1, 8), (10, 40)])
+        bench.bready = rng.choice([0.3, 1.0])
+        bench.queue_write(m.METER_CLASS, rng.getrandbits(32))
+        bench.queue_write(m.METER_PEAK_FINISH, rng.getrandbits(32))
+        bench.queue_write(m.METER_COMMIT_FINISH, rng.getrandbits(32))
+        rule = rng.randrange(p.rules) if rng.random() < 0.8 else rng.randrange(p.rules, 1 << 15) \
+            if p.rules < (1 << 15) else rng.randrange(p.rules)
+        op = rng.choice([0, 0, 1, 2, 3])
+        commands.append((rule, op, bench.queue_write(m.METER_CMD, rule | op << 16 |
+                                                     rng.getrandbits(14) << 18)))
+        bench.queue_write(m.FAIL_ACTION, rng.getrandbits(29))
+        for address in (m.METER_CLASS, m.METER_PEAK_FINISH, m.METER_COMMIT_FINISH):
+            bench.queue_read(address)
+        await bench.drain()
+
+    # applies, with the meter ready at once or late, and writes queued behind them
+    for _ in range(20):
+        bench.stubs.apply_ready_rate = rng.choice([0.05, 0.3, 1.0])
+        bench.queue_write(m.METER_APPLY, rng.getrandbits(32))
+        bench.queue_write(m.METER_CONTROL, rng.getrandbits(32))
+        bench.queue_read(m.METER_CONTROL)
+    # clock reads back to back, and the sweep passes
+    bench.ar_rate = 1.0
+    clocks = [bench.queue_read(meter_profile_address(rng.randrange(1, 16), rng.choice([0x14, 0x18])))
+              for _ in range(60)]
+    bench.queue_read(m.METER_SWEEP)
+    await bench.drain()
+    bench.finish()
+
+    assert [r["resp"] for r in resets] == [m.OKAY] * 5 + [m.SLVERR] * 2, resets
+    assert [r["data"] for r in resets[:4]] == [0, 0, 0, 1], resets
+    assert all(r["resp"] == m.DECERR for r in unmapped), unmapped
+    assert all(r["resp"] == m.SLVERR for r in read_only), read_only
+    assert all(r["resp"] == m.OKAY for r in staged) and any(r["data"] for r in staged)
+    accepted = [(rule, op) for rule, op, _ in commands if rule < p.rules and op != 3]
+    for rule, op, write in commands:
+        refused = rule >= p.rules or op == 3
+        assert not refused or write["resp"] == m.SLVERR, (rule, op, write)
+    assert [offer[:2] for _, offer in bench.meter_takes] == [(op, rule) for rule, op in accepted]
+    assert len(bench.meter_dones) == len(accepted)
+    refused_reads = sum(1 for rule, op, w in commands if op == 0 and rule < p.rules and
+                        w["resp"] == m.SLVERR)
+    assert refused_reads > 0 and any(w["resp"] == m.OKAY for _, op, w in commands if op == 0)
+    assert len(bench.apply_cycles) == 20
+    assert len({r["data"] for r in clocks}) > 30, clocks
