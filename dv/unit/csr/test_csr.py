@@ -694,11 +694,13 @@ class CsrBench:
             if meter_ready:
                 self.stubs.meter_take(cycle, offer[0])
                 self.meter_takes.append((cycle, offer))
+                self.commands_seen += 1
         apply = int(dut.meter_apply.value)
         expect = int(self.model.apply_due(cycle, apply_ready))
         self.check(apply == expect, f"meter apply {apply}, expected {expect}")
         if apply:
             self.apply_cycles.append(cycle)
+            self.commands_seen += 1
 
     def stub_edge(self, commit_valid):
         """The stubs act on the commands seen in this cycle."""
