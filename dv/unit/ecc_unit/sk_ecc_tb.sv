@@ -7,7 +7,8 @@ module sk_ecc_tb
     parameter  int LANES     = 1,
     localparam int MEMS      = MNT_MEMS,
     localparam int REPORTS   = LANES * MEMS,
-    localparam int LOST_W    = $clog2((LANES + 1) * MEMS + 1)
+    localparam int BANKS     = LANES * LANES,
+    localparam int LOST_W    = $clog2(ecc_reports(LANES) + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,12 @@ module sk_ecc_tb
     input logic [      REPORTS-1:0] status_uncorrectable,
     input logic [         MEMS-1:0] status_freed,
 
+    // meter bank b's report at bit b
+    input logic [          BANKS-1:0] meter_valid,
+    input logic [          BANKS-1:0] meter_uncorrectable,
+    input logic [          BANKS-1:0] meter_sweep,
+    input logic [BANKS*RULE_ID_W-1:0] meter_row,
+
     // head side
     output logic                 scrub_valid,
     output logic [ MEM_ID_W-1:0] scrub_mem_id,
@@ -34,6 +41,7 @@ module sk_ecc_tb
     output logic [INJ_POS_W-1:0] inj_pos1,
     output logic [   LANE_W-1:0] inj_lane,
     input  logic                 inj_taken,
+    input  logic                 meter_inj_taken,
 
     // control
     input  logic                 scrub_enable,
@@ -72,6 +80,18 @@ module sk_ecc_tb
   mnt_joined_t status[MEMS];
   scrub_cmd_t scrub_cmd;
   inj_arm_t inj_arm;
+  meter_report_t meter_report[BANKS];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    always_comb begin
+      meter_report[bank] = '0;
+      meter_report[bank].valid = meter_valid[bank];
+      meter_report[bank].uncorrectable = meter_uncorrectable[bank];
+      meter_report[bank].sweep = meter_sweep[bank];
+      meter_report[bank].bank = METER_BANK_W'(bank);
+      meter_report[bank].row = meter_row[bank*RULE_ID_W+:RULE_ID_W];
+    end
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar mem = 0; mem < MEMS; mem++) begin : g_mem
@@ -127,11 +147,13 @@ module sk_ecc_tb
       .i_rst_n           (rst_n),
       .i_report          (report),
       .i_action_report   (action_report),
+      .i_meter_report    (meter_report),
       .i_mnt_status      (status),
       .o_scrub_cmd       (scrub_cmd),
       .i_scrub_ready     (scrub_ready),
       .o_inj_arm         (inj_arm),
       .i_inj_taken       (inj_taken),
+      .i_meter_inj_taken (meter_inj_taken),
       .i_scrub_enable    (scrub_enable),
       .i_scrub_interval  (scrub_interval),
       .o_scrub_passes    (scrub_passes),

@@ -47,6 +47,8 @@ class EccBench:
             int(dut.TREES.value), int(dut.LEAF_SIZE.value), int(dut.RULES.value)
         )
         self.lanes = int(dut.LANES.value)
+        self.banks = self.lanes * self.lanes
+        self.meter_ids = [em.METER_ID + bank for bank in range(self.banks)]
         # every lane holds a copy of every memory; lane 0's copies stand for the memory
         self.copies = [
             {mem_id: em.Memory(mem_id, self.map.specs[mem_id], self.rng) for mem_id in self.map.ids}
@@ -65,11 +67,16 @@ class EccBench:
         self.race = False
         self.scrub_enable = 0
         self.scrub_interval = 1
+        # meter bank reports and the meter's taking of an armed injection
+        self.meter_rate = 0.0
+        self.meter_uncorrectable_rate = 0.3
+        self.meter_take_rate = 0.0
         self.clear_state()
         for name in (
             "rst_n key_valid key_uncorrectable key_row status_landed status_corrected "
             "status_uncorrectable status_freed scrub_ready inj_taken scrub_enable scrub_interval "
-            "inject inject_arm inject_mem_id inject_lane inject_two inject_pos0 inject_pos1 ue_pop"
+            "inject inject_arm inject_mem_id inject_lane inject_two inject_pos0 inject_pos1 ue_pop "
+            "meter_valid meter_uncorrectable meter_sweep meter_row meter_inj_taken"
         ).split():
             getattr(dut, name).value = 0
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
@@ -80,6 +87,7 @@ class EccBench:
         self.counts = defaultdict(int)
         self.key_reports = defaultdict(dict)
         self.directed = defaultdict(list)
+        self.meter_directed = defaultdict(list)
         # joined status per cycle and memory: landed, corrected and uncorrectable lane masks, freed
         self.statuses = defaultdict(lambda: defaultdict(lambda: [0, 0, 0, 0]))
         self.deferred = defaultdict(list)
@@ -106,7 +114,7 @@ class EccBench:
         dut.rst_n.value = 0
         for name in (
             "key_valid status_corrected status_uncorrectable status_freed status_landed "
-            "scrub_ready inj_taken inject ue_pop"
+            "scrub_ready inj_taken inject ue_pop meter_valid meter_inj_taken"
         ).split():
             getattr(dut, name).value = 0
         for _ in range(cycles):
@@ -151,6 +159,38 @@ class EccBench:
     def key_report(self, mem_id, row, uncorrectable=False, delay=1, lane=0):
         """A key read report of one lane that reaches the unit `delay` cycles from now."""
         self.directed[self.cycle + delay].append((mem_id, row, uncorrectable, lane))
+
+    def meter_report(self, bank, row, uncorrectable=False, sweep=False, delay=1):
+        """A meter bank's report that reaches the unit `delay` cycles from now."""
+        self.meter_directed[self.cycle + delay].append((bank, row, uncorrectable, sweep))
+
+    def meter_reports(self, cycle):
+        """The meter banks' reports of this cycle, driven on their ports. Bank b has
+        memory ID 0x48 + b and is read by lane b mod 2."""
+        rng = self.rng
+        due = {bank: (row, unc, sweep) for bank, row, unc, sweep in self.meter_directed.pop(cycle, ())}
+        for bank in range(self.banks):
+            if bank not in due and self.meter_rate and rng.random() < self.meter_rate:
+                due[bank] = (
+                    rng.getrandbits(em.RULE_ID_BITS) % self.map.rules,
+                    rng.random() < self.meter_uncorrectable_rate,
+                    rng.random() < 0.5,
+                )
+        valid = uncorrectable = sweep = rows = 0
+        reports = []
+        for bank, (row, unc, swept) in due.items():
+            valid |= 1 << bank
+            uncorrectable |= int(unc) << bank
+            sweep |= int(swept) << bank
+            rows |= row << (bank * em.RULE_ID_BITS)
+            reports.append(em.Report(em.METER_ID + bank, unc, row, swept, bank % 2))
+            self.counts["meter_reports"] += 1
+        self.drive("meter_valid", valid)
+        self.drive("meter_uncorrectable", uncorrectable)
+        self.drive("meter_sweep", sweep)
+        if valid:
+            self.drive("meter_row", rows)
+        return reports
 
     # one cycle
     async def step(self):
@@ -275,15 +315,29 @@ class EccBench:
         if key_valid:
             self.drive("key_row", key_rows)
 
+        reports += self.meter_reports(cycle)
+
         if reports:
             self.last_report_cycle = cycle
         winner = self.log.cycle(reports)
-        if winner is not None and not winner.uncorrectable and not winner.scrub:
+        # the meter writes back its own corrected rows, so its reports queue no repair
+        if winner is not None and not winner.uncorrectable and not winner.scrub and \
+                winner.mem_id < em.METER_ID:
             self.scrub.request(cycle, winner.mem_id, winner.row)
+
+        # a meter write or reset command takes an injection armed for a bank of the build
+        meter_taken = bool(
+            self.armed is not None and self.armed[0] in self.meter_ids and self.meter_take_rate
+            and rng.random() < self.meter_take_rate
+        )
+        if meter_taken:
+            self.counts["meter_injections"] += 1
+            self.last_injection = (self.armed[0], None)
 
         self.drive("scrub_ready", int(ready))
         self.drive("inj_taken", int(taken))
-        self.drive_inject(taken)
+        self.drive("meter_inj_taken", int(meter_taken))
+        self.drive_inject(taken or meter_taken)
         self.drive_pop()
         self.drive("scrub_enable", self.scrub_enable)
         self.drive("scrub_interval", self.scrub_interval)
@@ -449,9 +503,10 @@ class EccBench:
 
     async def quiesce(self, cycles=40, gap=10):
         """Stop key reads, image rows and the scrubber, then wait until all is settled."""
-        saved = (self.scrub_enable, self.key_rate, self.image_rate, self.ready_rate)
+        saved = (self.scrub_enable, self.key_rate, self.image_rate, self.ready_rate,
+                 self.meter_rate)
         self.scrub_enable = 0
-        self.key_rate = self.image_rate = 0.0
+        self.key_rate = self.image_rate = self.meter_rate = 0.0
         self.ready_rate = max(self.ready_rate, 0.5)
         for _ in range(20000):
             if not self.images and not self.landing and not self.slots and self.scrub.idle() \
@@ -469,7 +524,8 @@ class EccBench:
             self.fail("reports never stopped")
         if not self.scrub.idle() or int(self.dut.scrub_valid.value):
             self.fail("scrub command offered after the scrubber settled")
-        self.scrub_enable, self.key_rate, self.image_rate, self.ready_rate = saved
+        (self.scrub_enable, self.key_rate, self.image_rate, self.ready_rate,
+         self.meter_rate) = saved
 
     # checks at a quiet point
     def check_counters(self):
@@ -501,17 +557,17 @@ class EccBench:
 
     async def drain_log(self):
         """Pop every entry with the traffic and the scrubber stopped."""
-        saved = (self.scrub_enable, self.key_rate, self.image_rate)
+        saved = (self.scrub_enable, self.key_rate, self.image_rate, self.meter_rate)
         await self.quiesce()
         self.scrub_enable = 0
-        self.key_rate = self.image_rate = 0.0
+        self.key_rate = self.image_rate = self.meter_rate = 0.0
         self.popping = True
         while self.popping:
             await self.step()
         await self.step()
         if int(self.dut.ue_count.value) != 0:
             self.fail("log not empty after draining")
-        self.scrub_enable, self.key_rate, self.image_rate = saved
+        self.scrub_enable, self.key_rate, self.image_rate, self.meter_rate = saved
 
 
 async def start(dut, salt):
@@ -846,3 +902,70 @@ async def reset_in_traffic(dut):
         await bench.quiesce()
         bench.check_counters()
         await bench.drain_log()
+
+
+@cocotb.test()
+async def meter_reports(dut):
+    """Meter bank reports enter the arbitration by memory ID 0x48 + bank with lane
+    bank mod 2, found by the sweep as scrub reports, queue no repair, and a meter
+    command takes an injection armed for a bank of the build."""
+    bench = await start(dut, 10)
+    rng = bench.rng
+    bench.plant(30, em.SINGLE)
+    bench.plant(10, em.DOUBLE)
+    bench.key_rate = 0.2
+    bench.error_bias = 0.8
+    bench.ready_rate = 0.8
+    bench.scrub_interval = 2
+    bench.scrub_enable = 1
+    for rate in (0.02, 0.3):
+        bench.meter_rate = rate
+        await bench.run(1500)
+        await bench.quiesce()
+        bench.check_counters()
+        await bench.drain_log()
+
+    # corrected meter reports alone: counted and shown in CORR_LAST, never repaired
+    bench.meter_rate = 0.0
+    bench.key_rate = 0.0
+    repairs = bench.scrub.stats["repairs_queued"]
+    for bank in range(bench.banks):
+        for sweep in (False, True):
+            bench.meter_report(bank, rng.randrange(bench.map.rules), sweep=sweep)
+            await bench.run(6)
+            bench.check_counters()
+            last = (int(dut.corr_last_lane.value), int(dut.corr_last_mem_id.value))
+            if last != (bank % 2 if bench.lanes > 1 else 0, em.METER_ID + bank):
+                bench.fail(f"last corrected {last} after a report of meter bank {bank}")
+    await bench.quiesce()
+    assert bench.scrub.stats["repairs_queued"] == repairs, bench.scrub.stats
+
+    # an uncorrectable meter report beside one of a lower memory ID loses to it
+    bench.key_report(bench.map.ids[0], 3, uncorrectable=True)
+    bench.meter_report(bench.banks - 1, 5, uncorrectable=True, sweep=True)
+    await bench.run(6)
+    await bench.quiesce()
+    bench.check_counters()
+    await bench.drain_log()
+
+    # injections into meter banks: taken by the meter, or left armed for a bank the
+    # build lacks
+    bench.meter_take_rate = 0.2
+    for _ in range(12):
+        bench.inject(rng.choice(bench.meter_ids), 1, rng.randrange(77), rng.randrange(77))
+        for _ in range(200):
+            await bench.step()
+            if bench.armed is None:
+                break
+        else:
+            bench.fail("meter injection never taken")
+    absent = em.METER_ID + bench.banks
+    bench.inject(absent, 0, 1, 1)
+    await bench.run(60)
+    assert bench.armed is not None and bench.armed[0] == absent
+    bench.inject(0, 0, 0, 0, arm=False)
+    await bench.run(2)
+    await bench.quiesce()
+    bench.check_counters()
+    assert bench.counts["meter_injections"] == 12, bench.counts
+    assert bench.counts["meter_reports"] > 200, bench.counts
