@@ -3,7 +3,7 @@ Steinkjer-ACL microarchitecture
 
 The block is one pipeline that never stalls. A key accepted in cycle 0 moves
 one stage per cycle and its result is pushed into the result queue at the end
-of stage 37, so it leaves in cycle 38 when the result port is ready. Rule
+of stage 39, so it leaves in cycle 40 when the result port is ready. Rule
 memories are read only by keys at fixed stages. Every other cycle of a memory
 is a free cycle, used by the initialization sweep, image writes and the
 scrubber. Image rows and scrub reads reach the memories over one registered
@@ -29,7 +29,7 @@ Units
        route descriptors, route selects, default and fail next hops, root
        epoch. Samples all of them with the key at stage 2.
    * - ``sk_keyline``
-     - Key delay line of one lane from stage 3 to stage 37, tapped by every
+     - Key delay line of one lane from stage 3 to stage 39, tapped by every
        tree and the merge of the lane. Reports the oldest epoch in flight.
    * - ``sk_tree``
      - One tree pipeline: two ``sk_cut`` levels, six ``sk_split`` levels and
@@ -40,11 +40,14 @@ Units
        active bits, drain tracking.
    * - ``sk_merge``
      - Best of the trees and the spill bank, route winner, action read,
-       result and route result format, and the bus registers and status
-       register of the action memory.
+       meter request and class, result and route result format, the meter's
+       answer, and the bus registers and status register of the action memory.
+   * - ``sk_meter``
+     - Meter memory, profile clocks, meter loop, commands and sweep, one unit
+       for every lane.
    * - ``sk_resq``
-     - 40-entry result queue of result beats (result, route result and a
-       keep bit for each lane) with its output register.
+     - 42-entry result queue of result beats (result, route result, meter
+       result and a keep bit for each lane) with its output register.
    * - ``sk_update``
      - Image port, burst checks and burst counts (``sk_img_write``), row
        assembly (``sk_img_data``), region table, bounds checks and epoch
@@ -53,7 +56,8 @@ Units
    * - ``sk_csr``
      - AXI4-Lite slave and registers, with the write channel and decode in
        ``sk_csr_write``, the read channel and register mux in
-       ``sk_csr_read`` and the event counters in ``sk_csr_counters``.
+       ``sk_csr_read``, the meter registers in ``sk_csr_meter`` and the event
+       counters in ``sk_csr_counters``.
    * - ``sk_ecc``
      - Error injection control, scrub rounds, the repair queue and the scrub
        credits (``sk_scrub``), error report arbitration, ``CORR_LAST`` and
@@ -112,10 +116,16 @@ the key during stage ``s`` is ``line[s]``.
      - Best of the trees and the spill result, route winner.
    * - 34 to 36
      - ``sk_merge``
-     - Action address, read and correct, word select.
-   * - 37
+     - Action address, read and correct, word select. The winner goes to
+       the meter at 34 and its corrected class at 36.
+   * - 36 to 38
      - ``sk_merge``
-     - Result format, push into the result queue.
+     - Result format at 36, held in two more registers while ``sk_meter``
+       selects the profile and applies the key.
+   * - 39
+     - ``sk_merge``
+     - The meter's color, red drop or failed row, push into the result
+       queue.
 
 A level reads its memory only when the key's pointer names that level. The key
 and its pointer otherwise pass through three registers, and the memory's cycle
@@ -593,7 +603,8 @@ Route lookup
 
 Route tables add no memory and no stage. The last tree pipeline walks either
 the key's profile tree or a route table, and the merge takes the route winner
-from it, so L stays 38 and the admission rate is unchanged.
+from it, so the route lookup adds nothing to L and the admission rate is
+unchanged.
 
 ``sk_root`` holds the route descriptors in two banks per table, with an
 architectural select bit flipped at the commit point and a root select bit
@@ -635,8 +646,34 @@ winner at stage 33 and carried in its own registers to the result stage, so
 the action memory's read enable and address see no new logic. The result
 stage forms the route result from the first case of the specification that
 applies and counts route hits and misses. The result queue stores the 64
-result bits and the 32 route bits of every result, and ``o_res_tuser`` carries
-the route bits with zero above them.
+result bits, the 32 route bits and the 3 meter bits of every result, and
+``o_res_tuser`` carries the route bits and the meter bits with zero above
+them.
+
+Meter interface of the merge
+----------------------------
+
+The merge sends ``sk_meter`` the winner's rule ID and the key's frame length
+from registers at stage 34, for a key that has a tree or spill winner, is not
+a bad key and saw no uncorrectable tree error. At stage 36 it sends the
+metered bit and the class, taken at stage 35 from the corrected action word
+or from a spill winner's own action. A key is metered when its request was
+valid, its action word was not uncorrectable and its class is not 0.
+
+At stage 39 a metered key takes the meter's answer from the registers of
+``sk_meter``. The color goes to the meter bits of the result, red drop sets
+the verdict to drop, and an uncorrectable meter row turns the result into the
+fail result with the fail next hop and no route result, counted as an
+uncorrectable result. The counter events and the statistics event leave one
+register later, at stage 40, so that the meter's answer does not travel on to
+``sk_csr`` and ``sk_stats`` in its own cycle. A key whose meter row failed is
+no hit for the statistics.
+
+The reports of the meter banks enter the arbitration of ``sk_ecc_log`` under
+memory ID 0x48 + bank with lane bank mod 2 and their sweep bit as the scrub
+flag. They queue no repair, because ``sk_meter`` writes back every row that
+it reads. An injection armed for a meter bank is taken by ``sk_meter`` on its
+next write or reset command, and either taker clears it.
 
 Two keys per clock
 ------------------
@@ -666,13 +703,15 @@ units sample the root state once per lane in the same cycle and send each
 lane only its stage-3 line, its descriptors and its spill result, so no port
 of ``sk_lane`` carries a table. Every output of ``sk_lane`` leaves a register
 except the drain, which is decoded from the key line's registers as in one
-lane. The top joins the drains of the lanes with ``drain_join``: busy when
-either lane holds a key between stage 3 and the last memory read, with the
+lane, and the result, route result and meter result, which take the meter's
+answer in stage 39 from the registers of ``sk_meter``. The top joins the
+drains of the lanes with ``drain_join``: busy when either lane holds a key
+between stage 3 and the last memory read, with the
 older of the two oldest epochs. Both keys of a beat carry one epoch, so this
 is the rule of one lane applied to the beat.
 
 The result queue stores one beat per entry, with the result, the route result
-and a keep bit for each lane. The merges of the lanes push at stage 37 in the
+and a keep bit for each lane. The merges of the lanes push at stage 39 in the
 same cycle. The beat is pushed when either lane holds a key, an empty lane is
 stored as zero with its keep bit clear, and each keep bit drives the eight
 TKEEP bits of its lane on the result port.
@@ -730,7 +769,7 @@ holds is active or draining, so no load can reach it, and the assertions check
 this over the masks of every lane.
 
 At ``LANES = 1`` both units behave as before, cycle for cycle. ``sk_spill``
-takes one line per lane instead of all 38 stages of the key line, which
+takes one line per lane instead of all 40 stages of the key line, which
 removes most of its input pins.
 
 Statistics per lane
