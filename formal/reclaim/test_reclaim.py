@@ -4,7 +4,7 @@ from dataclasses import dataclass
 import cocotb
 from harness import RandomBench, expect
 
-LATENCY = 38
+LATENCY = 40
 ROOT_STAGE = 2
 LAST_READ_STAGE = 34
 # the commit engine answers three cycles after the request and takes no command for four
