@@ -41,6 +41,10 @@ module sk_meter
   localparam int CW = secded_cw_width(DATA_W);
   localparam logic [RULE_BITS-1:0] LAST_RULE = RULE_BITS'(RULES - 1);
   localparam meter_row_t FULL_ROW = '0;
+  localparam int PICK_PEAK = 0;
+  localparam int PICK_COMMIT = 1;
+  localparam int PICK_OTHER = 2;
+  localparam int PICK_COPIES = 3;
 
   // what a slot without a key carries
   typedef enum logic [1:0] {
@@ -301,17 +305,22 @@ module sk_meter
     bounds_uncorrectable_r <= memory_uncorrectable;
   end
 
-  // profile select; a slot without a key selects by the class of the row it read
-  logic [RATE_CLASS_W-1:0] profile_select[LANES];
+  // profile select, one-hot; a slot without a key selects by the class of the row it read
+  logic [METER_PROFILES-1:0] bounds_select_r[LANES];
   logic [METER_W-1:0] peak_clock[LANES];
   logic [METER_W-1:0] commit_clock[LANES];
   logic [METER_BURST_W-1:0] peak_burst[LANES];
   logic [METER_BURST_W-1:0] commit_burst[LANES];
   logic red_drop[LANES];
 
-  always_comb begin
-    profile_select = bounds_class_r;
-    if (bounds_op_r != OP_NONE) profile_select[0] = bounds_memory_r[0].row.rate_class;
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane == 0 && correct_op_r != OP_NONE) begin
+        bounds_select_r[lane] <= METER_PROFILES'(1) << memory_row[0].rate_class;
+      end else begin
+        bounds_select_r[lane] <= METER_PROFILES'(1) << i_class[lane].rate_class;
+      end
+    end
   end
 
   sk_meter_profiles #(
@@ -324,7 +333,7 @@ module sk_meter
       .o_apply_ready     (o_apply_ready),
       .o_peak_clock      (o_peak_clock),
       .o_commit_clock    (o_commit_clock),
-      .i_select          (profile_select),
+      .i_select          (bounds_select_r),
       .o_peak_clock_sel  (peak_clock),
       .o_commit_clock_sel(commit_clock),
       .o_peak_burst_sel  (peak_burst),
@@ -407,6 +416,7 @@ module sk_meter
   state_t loop_base_r[LANES];
   logic loop_base_memory_r[LANES];
   logic [LANES-1:0] loop_select_r[LANES];
+  logic [LANES:0] loop_pick_r[LANES][PICK_COPIES];
   logic [BANKS-1:0] loop_corrected_r;
   logic [BANKS-1:0] loop_uncorrectable_r;
   logic loop_lagging_r;
@@ -430,6 +440,11 @@ module sk_meter
     loop_base_r <= base_state;
     loop_base_memory_r <= base_memory;
     loop_select_r <= previous_select;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int copy = 0; copy < PICK_COPIES; copy++) begin
+        loop_pick_r[lane][copy] <= {previous_select[lane], previous_select[lane] == '0};
+      end
+    end
     loop_corrected_r <= bounds_corrected_r;
     loop_uncorrectable_r <= bounds_uncorrectable_r;
     loop_lagging_r <= lagging;
@@ -444,11 +459,24 @@ module sk_meter
   color_e loop_color[LANES];
   meter_row_t current_row[LANES];
 
+  // One-hot picks, with a copy of the flops for each field, so that no select
+  // drives the whole row in front of the loop's adders.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      current[lane] = loop_base_r[lane];
-      for (int writer = 0; writer < LANES; writer++) begin
-        if (loop_select_r[lane][writer]) current[lane] = result_record_r[writer].state;
+      current[lane] = '0;
+      for (int source = 0; source <= LANES; source++) begin
+        state_t state;
+        state = (source == 0) ? loop_base_r[lane] : result_record_r[source-1].state;
+        if (loop_pick_r[lane][PICK_PEAK][source]) begin
+          current[lane].row.peak_finish |= state.row.peak_finish;
+        end
+        if (loop_pick_r[lane][PICK_COMMIT][source]) begin
+          current[lane].row.commit_finish |= state.row.commit_finish;
+        end
+        if (loop_pick_r[lane][PICK_OTHER][source]) begin
+          current[lane].row.rate_class |= state.row.rate_class;
+          current[lane].tags |= state.tags;
+        end
       end
       current_row[lane] = current[lane].row;
       memory_used[lane] = loop_base_memory_r[lane] && (loop_select_r[lane] == '0);
@@ -716,5 +744,99 @@ module sk_meter
   );
 
   assign o_init_done = init_done;
+
+  if (LANES < 1 || LANES > MAX_LANES) begin : g_lanes_check
+    $error("meters take 1 or 2 lanes, not %0d", LANES);
+  end
+
+  if (RULE_BITS > RULE_ID_W) begin : g_rule_id_check
+    $error("%0d rules do not fit a %0d-bit rule ID", RULES, RULE_ID_W);
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // every row as the updates up to the loop stage left it, for the forwarding check
+  state_t shadow_r[RULES];
+  logic uncorrectable_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int rule = 0; rule < RULES; rule++) shadow_r[rule] <= '0;
+      uncorrectable_seen_r <= 1'b0;
+    end else begin
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (loop_record[writer].valid)
+          shadow_r[loop_record[writer].rule] <= loop_record[writer].state;
+      end
+      if (|loop_uncorrectable_r) uncorrectable_seen_r <= 1'b1;
+    end
+  end
+
+  logic [LANES-1:0] lane_current;
+  logic [LANES-1:0] lane_checked;
+  logic [LANES-1:0] lane_class_valid;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_checked[lane] = (loop_op_r == OP_NONE) ? loop_metered_r[lane] && !fail[lane] :
+          (lane == 0) && !(memory_used[0] && any_uncorrectable);
+      lane_current[lane] = !lane_checked[lane] || uncorrectable_seen_r ||
+          current[lane] == shadow_r[loop_rule_r[lane]];
+      lane_class_valid[lane] = !i_class[lane].metered || (correct_key_r[lane] &&
+                                                         i_class[lane].rate_class != '0);
+    end
+  end
+
+  a_key_after_init :
+  assert property (disable iff (!i_rst_n) |key_read |-> init_done);
+
+  a_class_with_request :
+  assert property (disable iff (!i_rst_n) &lane_class_valid);
+
+  a_command_held :
+  assert property (disable iff (!i_rst_n) i_cmd.valid && !o_cmd_ready |=> i_cmd.valid && $stable(
+      i_cmd
+  ));
+
+  a_command_done_once :
+  assert property (disable iff (!i_rst_n) o_cmd_rsp.done |-> command_busy_r && !command_waiting_r);
+
+  a_op_in_free_slot :
+  assert property (disable iff (!i_rst_n) issue_op != OP_NONE |-> !(|key_read) && init_done);
+
+  a_one_slot_kind :
+  assert property (disable iff (!i_rst_n) loop_op_r != OP_NONE |-> loop_metered_r == '0);
+
+  a_paired_lane_reads_nothing :
+  assert property (disable iff (!i_rst_n) loop_paired_r |-> !memory_used[LANES-1] &&
+      loop_select_r[LANES-1] == loop_select_r[0]);
+
+  a_no_update_during_init :
+  assert property (disable iff (!i_rst_n) !init_done |-> loop_record[0].valid == 1'b0 &&
+      loop_record[LANES-1].valid == 1'b0 && loop_op_r == OP_NONE);
+
+  a_injection_named_bank :
+  assert property (disable iff (!i_rst_n) inject |-> inject_offset < MEM_ID_W'(BANKS));
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
+    a_select_one_hot :
+    assert property (disable iff (!i_rst_n) $onehot0(
+        previous_select[lane]
+    ) && $onehot0(
+        loop_select_r[lane]
+    ));
+
+    // the newest row of every update reaches the loop, in key order
+    a_forward_current :
+    assert property (disable iff (!i_rst_n) lane_current[lane]);
+
+    a_response_from_meter :
+    assert property (disable iff (!i_rst_n) o_rsp[lane] != '0 |-> $past(
+        loop_metered_r[lane]
+    ) && o_rsp[lane].color != color_e'(2'd3));
+  end
+`endif
 
 endmodule

@@ -3,20 +3,20 @@ module sk_meter_profiles
 #(
     parameter int LANES = 1
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  meter_profile_t                     i_profiles        [METER_PROFILES],
-    input  logic                               i_apply,
-    output logic                               o_apply_ready,
-    output logic           [      METER_W-1:0] o_peak_clock      [METER_PROFILES],
-    output logic           [      METER_W-1:0] o_commit_clock    [METER_PROFILES],
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  meter_profile_t                      i_profiles        [METER_PROFILES],
+    input  logic                                i_apply,
+    output logic                                o_apply_ready,
+    output logic           [       METER_W-1:0] o_peak_clock      [METER_PROFILES],
+    output logic           [       METER_W-1:0] o_commit_clock    [METER_PROFILES],
     // bounds stage
-    input  logic           [ RATE_CLASS_W-1:0] i_select          [         LANES],
-    output logic           [      METER_W-1:0] o_peak_clock_sel  [         LANES],
-    output logic           [      METER_W-1:0] o_commit_clock_sel[         LANES],
-    output logic           [METER_BURST_W-1:0] o_peak_burst_sel  [         LANES],
-    output logic           [METER_BURST_W-1:0] o_commit_burst_sel[         LANES],
-    output logic                               o_red_drop_sel    [         LANES]
+    input  logic           [METER_PROFILES-1:0] i_select          [         LANES],
+    output logic           [       METER_W-1:0] o_peak_clock_sel  [         LANES],
+    output logic           [       METER_W-1:0] o_commit_clock_sel[         LANES],
+    output logic           [ METER_BURST_W-1:0] o_peak_burst_sel  [         LANES],
+    output logic           [ METER_BURST_W-1:0] o_commit_burst_sel[         LANES],
+    output logic                                o_red_drop_sel    [         LANES]
 );
 
   // The settings of an apply in cycle s are in force for keys accepted from
@@ -27,12 +27,16 @@ module sk_meter_profiles
   localparam int APPLY_HOLD = STAGE_METER_BOUNDS + 2;
   localparam int APPLY_AT = APPLY_HOLD + 1 - STAGE_METER_BOUNDS;
   localparam int COUNT_W = $clog2(APPLY_HOLD + 1);
+  localparam int LOW_W = METER_FRAC_W + 8;
+  localparam int HIGH_W = METER_ACC_W - LOW_W;
+  localparam int BELOW_W = LOW_W - METER_FRAC_W;
 
   // apply timing
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
   logic               ready_r;
   logic               load;
+  logic               load_rates;
 
   always_comb begin
     if (i_apply) count_nxt = COUNT_W'(APPLY_HOLD);
@@ -52,10 +56,13 @@ module sk_meter_profiles
 
   assign o_apply_ready = ready_r;
   assign load = (count_r == COUNT_W'(APPLY_AT));
+  assign load_rates = (count_r == COUNT_W'(APPLY_AT + 1));
 
   // staged copy and settings in force; profile 0 is never metered
   meter_profile_t pending_r[METER_PROFILES];
   meter_profile_t current_r[METER_PROFILES];
+  logic [METER_RATE_W-1:0] peak_rate_r[METER_PROFILES];
+  logic [METER_RATE_W-1:0] commit_rate_r[METER_PROFILES];
 
   always_ff @(posedge i_clk) begin
     if (i_apply) begin
@@ -71,45 +78,84 @@ module sk_meter_profiles
     end
   end
 
-  function automatic logic [METER_ACC_W-1:0] advance(logic [METER_ACC_W-1:0] accumulator,
-                                                     logic [METER_RATE_W-1:0] rate);
-    return METER_ACC_W'(prefix_add(SUM_MAX_W'(accumulator), SUM_MAX_W'(rate), 1'b0));
-  endfunction
-
-  // virtual clocks, A(t + 1) = A(t) + R(t) one bounds stage late
-  logic [METER_ACC_W-1:0] peak_acc_r  [METER_PROFILES];
-  logic [METER_ACC_W-1:0] commit_acc_r[METER_PROFILES];
-
+  // the clocks run a cycle ahead of the bounds stage, so their rates load a cycle earlier
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < METER_PROFILES; k++) begin
-        peak_acc_r[k]   <= '0;
-        commit_acc_r[k] <= '0;
+        peak_rate_r[k]   <= '0;
+        commit_rate_r[k] <= '0;
       end
-    end else begin
-      peak_acc_r[0]   <= '0;
-      commit_acc_r[0] <= '0;
+    end else if (load_rates) begin
       for (int k = 1; k < METER_PROFILES; k++) begin
-        peak_acc_r[k]   <= advance(peak_acc_r[k], current_r[k].peak_rate);
-        commit_acc_r[k] <= advance(commit_acc_r[k], current_r[k].commit_rate);
+        peak_rate_r[k]   <= pending_r[k].peak_rate;
+        commit_rate_r[k] <= pending_r[k].commit_rate;
       end
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < METER_PROFILES; k++) begin
-      o_peak_clock[k]   = peak_acc_r[k][METER_ACC_W-1-:METER_W];
-      o_commit_clock[k] = commit_acc_r[k][METER_ACC_W-1-:METER_W];
+  // Each accumulator is split after bit LOW_W, and the carry out of the low
+  // part reaches the high part a cycle later. In cycle c the low part holds
+  // A(c - 36) and the high part A(c - 37), so the clock of A(c - 37) comes
+  // from flops alone.
+  function automatic logic [LOW_W:0] advance(logic [LOW_W-1:0] low, logic [METER_RATE_W-1:0] rate);
+    return (LOW_W + 1)'(prefix_add(SUM_MAX_W'(low), SUM_MAX_W'(rate), 1'b0));
+  endfunction
+
+  assign o_peak_clock[0]   = '0;
+  assign o_commit_clock[0] = '0;
+
+  for (genvar k = 1; k < METER_PROFILES; k++) begin : g_clock
+    logic [LOW_W-1:0] peak_low_r;
+    logic [LOW_W-1:0] commit_low_r;
+    logic peak_carry_r;
+    logic commit_carry_r;
+    logic [HIGH_W-1:0] peak_high_r;
+    logic [HIGH_W-1:0] commit_high_r;
+    logic [BELOW_W-1:0] peak_below_r;
+    logic [BELOW_W-1:0] commit_below_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        peak_low_r <= '0;
+        commit_low_r <= '0;
+        peak_carry_r <= 1'b0;
+        commit_carry_r <= 1'b0;
+        peak_high_r <= '0;
+        commit_high_r <= '0;
+        peak_below_r <= '0;
+        commit_below_r <= '0;
+      end else begin
+        {peak_carry_r, peak_low_r} <= advance(peak_low_r, peak_rate_r[k]);
+        {commit_carry_r, commit_low_r} <= advance(commit_low_r, commit_rate_r[k]);
+        peak_high_r <= peak_high_r + HIGH_W'(peak_carry_r);
+        commit_high_r <= commit_high_r + HIGH_W'(commit_carry_r);
+        peak_below_r <= peak_low_r[LOW_W-1-:BELOW_W];
+        commit_below_r <= commit_low_r[LOW_W-1-:BELOW_W];
+      end
     end
+
+    assign o_peak_clock[k]   = {peak_high_r, peak_below_r};
+    assign o_commit_clock[k] = {commit_high_r, commit_below_r};
   end
 
-  // profile select
+  // profile select, one-hot
   for (genvar lane = 0; lane < LANES; lane++) begin : g_select
-    assign o_peak_clock_sel[lane]   = o_peak_clock[i_select[lane]];
-    assign o_commit_clock_sel[lane] = o_commit_clock[i_select[lane]];
-    assign o_peak_burst_sel[lane]   = current_r[i_select[lane]].peak_burst;
-    assign o_commit_burst_sel[lane] = current_r[i_select[lane]].commit_burst;
-    assign o_red_drop_sel[lane]     = current_r[i_select[lane]].red_drop;
+    always_comb begin
+      o_peak_clock_sel[lane]   = '0;
+      o_commit_clock_sel[lane] = '0;
+      o_peak_burst_sel[lane]   = '0;
+      o_commit_burst_sel[lane] = '0;
+      o_red_drop_sel[lane]     = 1'b0;
+      for (int k = 1; k < METER_PROFILES; k++) begin
+        if (i_select[lane][k]) begin
+          o_peak_clock_sel[lane] |= o_peak_clock[k];
+          o_commit_clock_sel[lane] |= o_commit_clock[k];
+          o_peak_burst_sel[lane] |= current_r[k].peak_burst;
+          o_commit_burst_sel[lane] |= current_r[k].commit_burst;
+          o_red_drop_sel[lane] |= current_r[k].red_drop;
+        end
+      end
+    end
   end
 
 `ifndef SYNTHESIS
@@ -126,8 +172,13 @@ module sk_meter_profiles
   assert property (disable iff (!i_rst_n) i_apply |-> ##(STAGE_METER_BOUNDS) load);
 
   a_profile_zero :
-  assert property (disable iff (!i_rst_n) current_r[0] == '0 && peak_acc_r[0] == '0 &&
-      commit_acc_r[0] == '0);
+  assert property (disable iff (!i_rst_n) current_r[0] == '0 && peak_rate_r[0] == '0 &&
+      commit_rate_r[0] == '0);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_select_check
+    a_select_one_hot :
+    assert property (disable iff (!i_rst_n) $onehot0(i_select[lane]));
+  end
 `endif
 
 endmodule
