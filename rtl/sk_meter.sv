@@ -41,10 +41,7 @@ module sk_meter
   localparam int CW = secded_cw_width(DATA_W);
   localparam logic [RULE_BITS-1:0] LAST_RULE = RULE_BITS'(RULES - 1);
   localparam meter_row_t FULL_ROW = '0;
-  localparam int PICK_PEAK = 0;
-  localparam int PICK_COMMIT = 1;
-  localparam int PICK_OTHER = 2;
-  localparam int PICK_COPIES = 3;
+  localparam int SOURCES = LANES + 1;
 
   // what a slot without a key carries
   typedef enum logic [1:0] {
@@ -415,8 +412,7 @@ module sk_meter
   logic loop_paired_r;
   state_t loop_base_r[LANES];
   logic loop_base_memory_r[LANES];
-  logic [LANES-1:0] loop_select_r[LANES];
-  logic [LANES:0] loop_pick_r[LANES][PICK_COPIES];
+  logic [SOURCES-1:0] loop_pick_r[LANES];
   logic [BANKS-1:0] loop_corrected_r;
   logic [BANKS-1:0] loop_uncorrectable_r;
   logic loop_lagging_r;
@@ -435,16 +431,13 @@ module sk_meter
   end
 
   always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      loop_pick_r[lane] <= {previous_select[lane], previous_select[lane] == '0};
+    end
     loop_class_r <= bounds_class_r;
     loop_rule_r <= bounds_rule_r;
     loop_base_r <= base_state;
     loop_base_memory_r <= base_memory;
-    loop_select_r <= previous_select;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int copy = 0; copy < PICK_COPIES; copy++) begin
-        loop_pick_r[lane][copy] <= {previous_select[lane], previous_select[lane] == '0};
-      end
-    end
     loop_corrected_r <= bounds_corrected_r;
     loop_uncorrectable_r <= bounds_uncorrectable_r;
     loop_lagging_r <= lagging;
@@ -452,36 +445,28 @@ module sk_meter
   end
 
   // the newest row: the update of slot a - 1, else the base
+  state_t source_state[LANES][SOURCES];
+  meter_row_t source_row[LANES][SOURCES];
   state_t current[LANES];
   logic memory_used[LANES];
+  logic base_fail[LANES];
   logic fail[LANES];
   meter_row_t loop_row[LANES];
   color_e loop_color[LANES];
-  meter_row_t current_row[LANES];
 
-  // One-hot picks, with a copy of the flops for each field, so that no select
-  // drives the whole row in front of the loop's adders.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       current[lane] = '0;
-      for (int source = 0; source <= LANES; source++) begin
-        state_t state;
-        state = (source == 0) ? loop_base_r[lane] : result_record_r[source-1].state;
-        if (loop_pick_r[lane][PICK_PEAK][source]) begin
-          current[lane].row.peak_finish |= state.row.peak_finish;
-        end
-        if (loop_pick_r[lane][PICK_COMMIT][source]) begin
-          current[lane].row.commit_finish |= state.row.commit_finish;
-        end
-        if (loop_pick_r[lane][PICK_OTHER][source]) begin
-          current[lane].row.rate_class |= state.row.rate_class;
-          current[lane].tags |= state.tags;
-        end
+      for (int source = 0; source < SOURCES; source++) begin
+        source_state[lane][source] = (source == 0) ? loop_base_r[lane] :
+            result_record_r[source-1].state;
+        source_row[lane][source] = source_state[lane][source].row;
+        if (loop_pick_r[lane][source]) current[lane] |= source_state[lane][source];
       end
-      current_row[lane] = current[lane].row;
-      memory_used[lane] = loop_base_memory_r[lane] && (loop_select_r[lane] == '0);
-      fail[lane] = loop_metered_r[lane] && memory_used[lane] &&
+      memory_used[lane] = loop_pick_r[lane][0] && loop_base_memory_r[lane];
+      base_fail[lane] = loop_metered_r[lane] && loop_base_memory_r[lane] &&
           (|(loop_uncorrectable_r & reader_banks(lane)));
+      fail[lane] = base_fail[lane] && loop_pick_r[lane][0];
     end
   end
 
@@ -497,8 +482,9 @@ module sk_meter
       .i_commit_burst(commit_burst),
       .i_paired      (loop_paired_r),
       .i_class       (loop_class_r),
-      .i_fail        (fail),
-      .i_row         (current_row),
+      .i_fail        (base_fail),
+      .i_row         (source_row),
+      .i_pick        (loop_pick_r),
       .o_color       (loop_color),
       .o_row         (loop_row)
   );
@@ -811,7 +797,7 @@ module sk_meter
 
   a_paired_lane_reads_nothing :
   assert property (disable iff (!i_rst_n) loop_paired_r |-> !memory_used[LANES-1] &&
-      loop_select_r[LANES-1] == loop_select_r[0]);
+      loop_pick_r[LANES-1] == loop_pick_r[0]);
 
   a_no_update_during_init :
   assert property (disable iff (!i_rst_n) !init_done |-> loop_record[0].valid == 1'b0 &&
@@ -822,11 +808,10 @@ module sk_meter
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     a_select_one_hot :
-    assert property (disable iff (!i_rst_n) $onehot0(
-        previous_select[lane]
-    ) && $onehot0(
-        loop_select_r[lane]
-    ));
+    assert property (disable iff (!i_rst_n) $onehot0(previous_select[lane]));
+
+    a_pick_one_hot :
+    assert property (disable iff (!i_rst_n) $past(i_rst_n) |-> $onehot(loop_pick_r[lane]));
 
     // the newest row of every update reaches the loop, in key order
     a_forward_current :
