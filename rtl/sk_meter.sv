@@ -27,7 +27,7 @@ module sk_meter
     input  logic                  i_sweep_enable,
     output logic           [31:0] o_sweep_passes,
 
-    // errors; the lane of an injection names no meter bank
+    // errors, where an injection into a meter bank ignores its lane
     // verilator lint_off UNUSEDSIGNAL
     input  inj_arm_t      i_inj_arm,
     // verilator lint_on UNUSEDSIGNAL
@@ -302,7 +302,8 @@ module sk_meter
     bounds_uncorrectable_r <= memory_uncorrectable;
   end
 
-  // profile select, one-hot; a slot without a key selects by the class of the row it read
+  // One-hot profile select. A slot without a key selects by the class of the
+  // row it read, for the re-base test.
   logic [METER_PROFILES-1:0] bounds_select_r[LANES];
   logic [METER_W-1:0] peak_clock[LANES];
   logic [METER_W-1:0] commit_clock[LANES];
@@ -489,8 +490,8 @@ module sk_meter
       .o_row         (loop_row)
   );
 
-  // slots without a key: the sweep writes only to repair or re-base, every
-  // command and repair writes, and each writes every bank with equal tags
+  // The sweep writes only to correct or re-base a row, and every command and
+  // repair writes. Each writes every bank with equal tags.
   logic any_corrected;
   logic any_uncorrectable;
   logic op_write;
@@ -583,7 +584,7 @@ module sk_meter
         end
       end
 
-      // Only a key or a sweep step or read command that used the memory's row reports.
+      // only a key, sweep step or read command that used the memory's row reports
       for (int bank = 0; bank < BANKS; bank++) begin
         logic error;
         logic key_used;

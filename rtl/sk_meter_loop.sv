@@ -11,8 +11,8 @@ module sk_meter_loop
     input  logic       [      METER_W-1:0] i_commit_clock[LANES],
     input  logic       [METER_BURST_W-1:0] i_peak_burst  [LANES],
     input  logic       [METER_BURST_W-1:0] i_commit_burst[LANES],
-    // loop stage: the base row and the rows of slot a - 1, and a one-hot pick
-    // of one of them; a paired lane 1 has lane 0's rows and pick
+    // loop stage, with the base row, the rows of slot a - 1 and a one-hot pick
+    // among them, where a paired lane 1 has lane 0's rows and pick
     input  logic                           i_paired,
     input  logic       [ RATE_CLASS_W-1:0] i_class       [LANES],
     input  logic                           i_fail        [LANES],

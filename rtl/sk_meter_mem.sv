@@ -41,7 +41,7 @@ module sk_meter_mem
     return enable;
   endfunction
 
-  // initialization sweep; the codeword of the full row is zero
+  // initialization sweep, writing the zero codeword of the full row
   logic                 init_done_r;
   logic                 init_done_nxt;
   logic [RULE_BITS-1:0] init_row_r;

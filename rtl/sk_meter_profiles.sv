@@ -58,7 +58,7 @@ module sk_meter_profiles
   assign load = (count_r == COUNT_W'(APPLY_AT));
   assign load_rates = (count_r == COUNT_W'(APPLY_AT + 1));
 
-  // staged copy and settings in force; profile 0 is never metered
+  // staged copy and settings in force, none for profile 0
   meter_profile_t pending_r[METER_PROFILES];
   meter_profile_t current_r[METER_PROFILES];
   logic [METER_RATE_W-1:0] peak_rate_r[METER_PROFILES];
