@@ -55,6 +55,7 @@ sk_stats.sv
 sk_meter_profiles.sv
 sk_meter_mem.sv
 sk_meter_loop.sv
+sk_meter_issue.sv
 sk_meter.sv
 
 sk_acl_top.sv

@@ -81,21 +81,16 @@ module sk_meter
 
   // request stage
   logic [LANES-1:0] key_read;
-  logic free;
-  logic repair_valid_r;
-  logic [RULE_BITS-1:0] repair_row_r;
-  logic command_busy_r;
-  logic command_waiting_r;
-  logic command_turn_r;
-  meter_op_e command_op_r;
-  logic [RULE_BITS-1:0] command_rule_r;
-  meter_row_t command_row_r;
-  logic [RULE_BITS-1:0] sweep_row_r;
   logic repair_go;
   logic command_go;
   logic sweep_go;
-  op_e issue_op;
   logic [RULE_BITS-1:0] issue_row;
+  op_e issue_op;
+  meter_op_e command_op_r;
+  meter_row_t command_row_r;
+  logic command_done;
+  logic failed;
+  logic [RULE_BITS-1:0] failed_row;
   logic read[LANES];
   logic [RULE_BITS-1:0] read_rule[LANES];
 
@@ -103,25 +98,33 @@ module sk_meter
     for (int lane = 0; lane < LANES; lane++) key_read[lane] = i_req[lane].valid;
   end
 
-  // A repair goes first, and a waiting command and the sweep take turns.
-  assign free = init_done && !(|key_read);
-  assign repair_go = free && repair_valid_r;
-  assign command_go = free && !repair_valid_r && command_waiting_r &&
-      (command_turn_r || !i_sweep_enable);
-  assign sweep_go = free && !repair_valid_r && !command_go && i_sweep_enable;
+  sk_meter_issue #(
+      .RULES(RULES),
+      .LANES(LANES)
+  ) u_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init_done   (init_done),
+      .i_key_read    (key_read),
+      .i_cmd         (i_cmd),
+      .o_cmd_ready   (o_cmd_ready),
+      .i_command_done(command_done),
+      .o_command_op  (command_op_r),
+      .o_command_row (command_row_r),
+      .i_sweep_enable(i_sweep_enable),
+      .i_failed      (failed),
+      .i_failed_row  (failed_row),
+      .o_repair_go   (repair_go),
+      .o_command_go  (command_go),
+      .o_sweep_go    (sweep_go),
+      .o_row         (issue_row)
+  );
 
   always_comb begin
-    issue_op  = OP_NONE;
-    issue_row = sweep_row_r;
-    if (repair_go) begin
-      issue_op  = OP_REPAIR;
-      issue_row = repair_row_r;
-    end else if (command_go) begin
-      issue_op  = OP_COMMAND;
-      issue_row = command_rule_r;
-    end else if (sweep_go) begin
-      issue_op = OP_SWEEP;
-    end
+    if (repair_go) issue_op = OP_REPAIR;
+    else if (command_go) issue_op = OP_COMMAND;
+    else if (sweep_go) issue_op = OP_SWEEP;
+    else issue_op = OP_NONE;
   end
 
   // a slot without a key reads every bank
@@ -130,42 +133,6 @@ module sk_meter
       read[lane] = key_read[lane] || (issue_op != OP_NONE);
       read_rule[lane] = key_read[lane] ? i_req[lane].rule_id[RULE_BITS-1:0] : issue_row;
     end
-  end
-
-  // commands
-  logic command_done;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      command_busy_r    <= 1'b0;
-      command_waiting_r <= 1'b0;
-      command_turn_r    <= 1'b1;
-    end else begin
-      if (i_cmd.valid && o_cmd_ready) begin
-        command_busy_r    <= 1'b1;
-        command_waiting_r <= 1'b1;
-      end else begin
-        if (command_go) command_waiting_r <= 1'b0;
-        if (command_done) command_busy_r <= 1'b0;
-      end
-      if (command_go) command_turn_r <= 1'b0;
-      else if (sweep_go) command_turn_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_cmd.valid && o_cmd_ready) begin
-      command_op_r   <= i_cmd.op;
-      command_rule_r <= i_cmd.rule_id[RULE_BITS-1:0];
-      command_row_r  <= i_cmd.row;
-    end
-  end
-
-  assign o_cmd_ready = init_done && !command_busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sweep_row_r <= '0;
-    else if (sweep_go) sweep_row_r <= sweep_row_r + 1'b1;
   end
 
   // read stage
@@ -642,38 +609,16 @@ module sk_meter
   assign o_sweep_passes = sweep_passes_r;
   assign o_inj_taken = inject_r;
 
-  // repair entry: a failed key's row is rewritten to every bank with equal tags
-  if (LANES > 1) begin : g_repair
-    logic failed;
-    logic [RULE_BITS-1:0] failed_row;
-
-    always_comb begin
-      failed = 1'b0;
-      failed_row = loop_rule_r[0];
-      for (int lane = LANES - 1; lane >= 0; lane--) begin
-        if (loop_op_r == OP_NONE && fail[lane]) begin
-          failed = 1'b1;
-          failed_row = loop_rule_r[lane];
-        end
+  // a failed key's row is rewritten to every bank with equal tags, lane 0's first
+  always_comb begin
+    failed = 1'b0;
+    failed_row = loop_rule_r[0];
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (loop_op_r == OP_NONE && fail[lane]) begin
+        failed = 1'b1;
+        failed_row = loop_rule_r[lane];
       end
     end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        repair_valid_r <= 1'b0;
-      end else if (failed && (!repair_valid_r || repair_go)) begin
-        repair_valid_r <= 1'b1;
-      end else if (repair_go) begin
-        repair_valid_r <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (failed && (!repair_valid_r || repair_go)) repair_row_r <= failed_row;
-    end
-  end else begin : g_no_repair
-    assign repair_valid_r = 1'b0;
-    assign repair_row_r   = '0;
   end
 
   // write stage and the slot after it
@@ -786,12 +731,6 @@ module sk_meter
   assert property (disable iff (!i_rst_n) i_cmd.valid && !o_cmd_ready |=> i_cmd.valid && $stable(
       i_cmd
   ));
-
-  a_command_done_once :
-  assert property (disable iff (!i_rst_n) o_cmd_rsp.done |-> command_busy_r && !command_waiting_r);
-
-  a_op_in_free_slot :
-  assert property (disable iff (!i_rst_n) issue_op != OP_NONE |-> !(|key_read) && init_done);
 
   a_one_slot_kind :
   assert property (disable iff (!i_rst_n) loop_op_r != OP_NONE |-> loop_metered_r == '0);
