@@ -27,7 +27,7 @@ module sk_meter
     input  logic                  i_sweep_enable,
     output logic           [31:0] o_sweep_passes,
 
-    // errors; the lane of an injection names no meter bank
+    // errors, where an injection into a meter bank ignores its lane
     // verilator lint_off UNUSEDSIGNAL
     input  inj_arm_t      i_inj_arm,
     // verilator lint_on UNUSEDSIGNAL
@@ -41,6 +41,7 @@ module sk_meter
   localparam int CW = secded_cw_width(DATA_W);
   localparam logic [RULE_BITS-1:0] LAST_RULE = RULE_BITS'(RULES - 1);
   localparam meter_row_t FULL_ROW = '0;
+  localparam int SOURCES = LANES + 1;
 
   // what a slot without a key carries
   typedef enum logic [1:0] {
@@ -80,21 +81,16 @@ module sk_meter
 
   // request stage
   logic [LANES-1:0] key_read;
-  logic free;
-  logic repair_valid_r;
-  logic [RULE_BITS-1:0] repair_row_r;
-  logic command_busy_r;
-  logic command_waiting_r;
-  logic command_turn_r;
-  meter_op_e command_op_r;
-  logic [RULE_BITS-1:0] command_rule_r;
-  meter_row_t command_row_r;
-  logic [RULE_BITS-1:0] sweep_row_r;
   logic repair_go;
   logic command_go;
   logic sweep_go;
-  op_e issue_op;
   logic [RULE_BITS-1:0] issue_row;
+  op_e issue_op;
+  meter_op_e command_op_r;
+  meter_row_t command_row_r;
+  logic command_done;
+  logic failed;
+  logic [RULE_BITS-1:0] failed_row;
   logic read[LANES];
   logic [RULE_BITS-1:0] read_rule[LANES];
 
@@ -102,25 +98,33 @@ module sk_meter
     for (int lane = 0; lane < LANES; lane++) key_read[lane] = i_req[lane].valid;
   end
 
-  // A repair goes first, and a waiting command and the sweep take turns.
-  assign free = init_done && !(|key_read);
-  assign repair_go = free && repair_valid_r;
-  assign command_go = free && !repair_valid_r && command_waiting_r &&
-      (command_turn_r || !i_sweep_enable);
-  assign sweep_go = free && !repair_valid_r && !command_go && i_sweep_enable;
+  sk_meter_issue #(
+      .RULES(RULES),
+      .LANES(LANES)
+  ) u_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init_done   (init_done),
+      .i_key_read    (key_read),
+      .i_cmd         (i_cmd),
+      .o_cmd_ready   (o_cmd_ready),
+      .i_command_done(command_done),
+      .o_command_op  (command_op_r),
+      .o_command_row (command_row_r),
+      .i_sweep_enable(i_sweep_enable),
+      .i_failed      (failed),
+      .i_failed_row  (failed_row),
+      .o_repair_go   (repair_go),
+      .o_command_go  (command_go),
+      .o_sweep_go    (sweep_go),
+      .o_row         (issue_row)
+  );
 
   always_comb begin
-    issue_op  = OP_NONE;
-    issue_row = sweep_row_r;
-    if (repair_go) begin
-      issue_op  = OP_REPAIR;
-      issue_row = repair_row_r;
-    end else if (command_go) begin
-      issue_op  = OP_COMMAND;
-      issue_row = command_rule_r;
-    end else if (sweep_go) begin
-      issue_op = OP_SWEEP;
-    end
+    if (repair_go) issue_op = OP_REPAIR;
+    else if (command_go) issue_op = OP_COMMAND;
+    else if (sweep_go) issue_op = OP_SWEEP;
+    else issue_op = OP_NONE;
   end
 
   // a slot without a key reads every bank
@@ -129,42 +133,6 @@ module sk_meter
       read[lane] = key_read[lane] || (issue_op != OP_NONE);
       read_rule[lane] = key_read[lane] ? i_req[lane].rule_id[RULE_BITS-1:0] : issue_row;
     end
-  end
-
-  // commands
-  logic command_done;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      command_busy_r    <= 1'b0;
-      command_waiting_r <= 1'b0;
-      command_turn_r    <= 1'b1;
-    end else begin
-      if (i_cmd.valid && o_cmd_ready) begin
-        command_busy_r    <= 1'b1;
-        command_waiting_r <= 1'b1;
-      end else begin
-        if (command_go) command_waiting_r <= 1'b0;
-        if (command_done) command_busy_r <= 1'b0;
-      end
-      if (command_go) command_turn_r <= 1'b0;
-      else if (sweep_go) command_turn_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_cmd.valid && o_cmd_ready) begin
-      command_op_r   <= i_cmd.op;
-      command_rule_r <= i_cmd.rule_id[RULE_BITS-1:0];
-      command_row_r  <= i_cmd.row;
-    end
-  end
-
-  assign o_cmd_ready = init_done && !command_busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sweep_row_r <= '0;
-    else if (sweep_go) sweep_row_r <= sweep_row_r + 1'b1;
   end
 
   // read stage
@@ -301,17 +269,23 @@ module sk_meter
     bounds_uncorrectable_r <= memory_uncorrectable;
   end
 
-  // profile select; a slot without a key selects by the class of the row it read
-  logic [RATE_CLASS_W-1:0] profile_select[LANES];
+  // One-hot profile select. A slot without a key selects by the class of the
+  // row it read, for the re-base test.
+  logic [METER_PROFILES-1:0] bounds_select_r[LANES];
   logic [METER_W-1:0] peak_clock[LANES];
   logic [METER_W-1:0] commit_clock[LANES];
   logic [METER_BURST_W-1:0] peak_burst[LANES];
   logic [METER_BURST_W-1:0] commit_burst[LANES];
   logic red_drop[LANES];
 
-  always_comb begin
-    profile_select = bounds_class_r;
-    if (bounds_op_r != OP_NONE) profile_select[0] = bounds_memory_r[0].row.rate_class;
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane == 0 && correct_op_r != OP_NONE) begin
+        bounds_select_r[lane] <= METER_PROFILES'(1) << memory_row[0].rate_class;
+      end else begin
+        bounds_select_r[lane] <= METER_PROFILES'(1) << i_class[lane].rate_class;
+      end
+    end
   end
 
   sk_meter_profiles #(
@@ -324,7 +298,7 @@ module sk_meter
       .o_apply_ready     (o_apply_ready),
       .o_peak_clock      (o_peak_clock),
       .o_commit_clock    (o_commit_clock),
-      .i_select          (profile_select),
+      .i_select          (bounds_select_r),
       .o_peak_clock_sel  (peak_clock),
       .o_commit_clock_sel(commit_clock),
       .o_peak_burst_sel  (peak_burst),
@@ -406,7 +380,7 @@ module sk_meter
   logic loop_paired_r;
   state_t loop_base_r[LANES];
   logic loop_base_memory_r[LANES];
-  logic [LANES-1:0] loop_select_r[LANES];
+  logic [SOURCES-1:0] loop_pick_r[LANES];
   logic [BANKS-1:0] loop_corrected_r;
   logic [BANKS-1:0] loop_uncorrectable_r;
   logic loop_lagging_r;
@@ -425,11 +399,13 @@ module sk_meter
   end
 
   always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      loop_pick_r[lane] <= {previous_select[lane], previous_select[lane] == '0};
+    end
     loop_class_r <= bounds_class_r;
     loop_rule_r <= bounds_rule_r;
     loop_base_r <= base_state;
     loop_base_memory_r <= base_memory;
-    loop_select_r <= previous_select;
     loop_corrected_r <= bounds_corrected_r;
     loop_uncorrectable_r <= bounds_uncorrectable_r;
     loop_lagging_r <= lagging;
@@ -437,23 +413,28 @@ module sk_meter
   end
 
   // the newest row: the update of slot a - 1, else the base
+  state_t source_state[LANES][SOURCES];
+  meter_row_t source_row[LANES][SOURCES];
   state_t current[LANES];
   logic memory_used[LANES];
+  logic base_fail[LANES];
   logic fail[LANES];
   meter_row_t loop_row[LANES];
   color_e loop_color[LANES];
-  meter_row_t current_row[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      current[lane] = loop_base_r[lane];
-      for (int writer = 0; writer < LANES; writer++) begin
-        if (loop_select_r[lane][writer]) current[lane] = result_record_r[writer].state;
+      current[lane] = '0;
+      for (int source = 0; source < SOURCES; source++) begin
+        source_state[lane][source] = (source == 0) ? loop_base_r[lane] :
+            result_record_r[source-1].state;
+        source_row[lane][source] = source_state[lane][source].row;
+        if (loop_pick_r[lane][source]) current[lane] |= source_state[lane][source];
       end
-      current_row[lane] = current[lane].row;
-      memory_used[lane] = loop_base_memory_r[lane] && (loop_select_r[lane] == '0);
-      fail[lane] = loop_metered_r[lane] && memory_used[lane] &&
+      memory_used[lane] = loop_pick_r[lane][0] && loop_base_memory_r[lane];
+      base_fail[lane] = loop_metered_r[lane] && loop_base_memory_r[lane] &&
           (|(loop_uncorrectable_r & reader_banks(lane)));
+      fail[lane] = base_fail[lane] && loop_pick_r[lane][0];
     end
   end
 
@@ -469,14 +450,15 @@ module sk_meter
       .i_commit_burst(commit_burst),
       .i_paired      (loop_paired_r),
       .i_class       (loop_class_r),
-      .i_fail        (fail),
-      .i_row         (current_row),
+      .i_fail        (base_fail),
+      .i_row         (source_row),
+      .i_pick        (loop_pick_r),
       .o_color       (loop_color),
       .o_row         (loop_row)
   );
 
-  // slots without a key: the sweep writes only to repair or re-base, every
-  // command and repair writes, and each writes every bank with equal tags
+  // The sweep writes only to correct or re-base a row, and every command and
+  // repair writes. Each writes every bank with equal tags.
   logic any_corrected;
   logic any_uncorrectable;
   logic op_write;
@@ -569,7 +551,7 @@ module sk_meter
         end
       end
 
-      // Only a key or a sweep step or read command that used the memory's row reports.
+      // only a key, sweep step or read command that used the memory's row reports
       for (int bank = 0; bank < BANKS; bank++) begin
         logic error;
         logic key_used;
@@ -627,38 +609,16 @@ module sk_meter
   assign o_sweep_passes = sweep_passes_r;
   assign o_inj_taken = inject_r;
 
-  // repair entry: a failed key's row is rewritten to every bank with equal tags
-  if (LANES > 1) begin : g_repair
-    logic failed;
-    logic [RULE_BITS-1:0] failed_row;
-
-    always_comb begin
-      failed = 1'b0;
-      failed_row = loop_rule_r[0];
-      for (int lane = LANES - 1; lane >= 0; lane--) begin
-        if (loop_op_r == OP_NONE && fail[lane]) begin
-          failed = 1'b1;
-          failed_row = loop_rule_r[lane];
-        end
+  // a failed key's row is rewritten to every bank with equal tags, lane 0's first
+  always_comb begin
+    failed = 1'b0;
+    failed_row = loop_rule_r[0];
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (loop_op_r == OP_NONE && fail[lane]) begin
+        failed = 1'b1;
+        failed_row = loop_rule_r[lane];
       end
     end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        repair_valid_r <= 1'b0;
-      end else if (failed && (!repair_valid_r || repair_go)) begin
-        repair_valid_r <= 1'b1;
-      end else if (repair_go) begin
-        repair_valid_r <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (failed && (!repair_valid_r || repair_go)) repair_row_r <= failed_row;
-    end
-  end else begin : g_no_repair
-    assign repair_valid_r = 1'b0;
-    assign repair_row_r   = '0;
   end
 
   // write stage and the slot after it
@@ -716,5 +676,92 @@ module sk_meter
   );
 
   assign o_init_done = init_done;
+
+  if (LANES < 1 || LANES > MAX_LANES) begin : g_lanes_check
+    $error("meters take 1 or 2 lanes, not %0d", LANES);
+  end
+
+  if (RULE_BITS > RULE_ID_W) begin : g_rule_id_check
+    $error("%0d rules do not fit a %0d-bit rule ID", RULES, RULE_ID_W);
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // every row as the updates up to the loop stage left it, for the forwarding check
+  state_t shadow_r[RULES];
+  logic uncorrectable_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int rule = 0; rule < RULES; rule++) shadow_r[rule] <= '0;
+      uncorrectable_seen_r <= 1'b0;
+    end else begin
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (loop_record[writer].valid)
+          shadow_r[loop_record[writer].rule] <= loop_record[writer].state;
+      end
+      if (|loop_uncorrectable_r) uncorrectable_seen_r <= 1'b1;
+    end
+  end
+
+  logic [LANES-1:0] lane_current;
+  logic [LANES-1:0] lane_checked;
+  logic [LANES-1:0] lane_class_valid;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_checked[lane] = (loop_op_r == OP_NONE) ? loop_metered_r[lane] && !fail[lane] :
+          (lane == 0) && !(memory_used[0] && any_uncorrectable);
+      lane_current[lane] = !lane_checked[lane] || uncorrectable_seen_r ||
+          current[lane] == shadow_r[loop_rule_r[lane]];
+      lane_class_valid[lane] = !i_class[lane].metered || (correct_key_r[lane] &&
+                                                         i_class[lane].rate_class != '0);
+    end
+  end
+
+  a_key_after_init :
+  assert property (disable iff (!i_rst_n) |key_read |-> init_done);
+
+  a_class_with_request :
+  assert property (disable iff (!i_rst_n) &lane_class_valid);
+
+  a_command_held :
+  assert property (disable iff (!i_rst_n) i_cmd.valid && !o_cmd_ready |=> i_cmd.valid && $stable(
+      i_cmd
+  ));
+
+  a_one_slot_kind :
+  assert property (disable iff (!i_rst_n) loop_op_r != OP_NONE |-> loop_metered_r == '0);
+
+  a_paired_lane_reads_nothing :
+  assert property (disable iff (!i_rst_n) loop_paired_r |-> !memory_used[LANES-1] &&
+      loop_pick_r[LANES-1] == loop_pick_r[0]);
+
+  a_no_update_during_init :
+  assert property (disable iff (!i_rst_n) !init_done |-> loop_record[0].valid == 1'b0 &&
+      loop_record[LANES-1].valid == 1'b0 && loop_op_r == OP_NONE);
+
+  a_injection_named_bank :
+  assert property (disable iff (!i_rst_n) inject |-> inject_offset < MEM_ID_W'(BANKS));
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
+    a_select_one_hot :
+    assert property (disable iff (!i_rst_n) $onehot0(previous_select[lane]));
+
+    a_pick_one_hot :
+    assert property (disable iff (!i_rst_n) $past(i_rst_n) |-> $onehot(loop_pick_r[lane]));
+
+    // the newest row of every update reaches the loop, in key order
+    a_forward_current :
+    assert property (disable iff (!i_rst_n) lane_current[lane]);
+
+    a_response_from_meter :
+    assert property (disable iff (!i_rst_n) o_rsp[lane] != '0 |-> $past(
+        loop_metered_r[lane]
+    ) && o_rsp[lane].color != color_e'(2'd3));
+  end
+`endif
 
 endmodule
