@@ -141,10 +141,13 @@ and the failure, the full row, the repair at two lanes and the reports follow
 from what it decodes. Where the specification leaves the outcome open (when the
 sweep visits or re-bases a row, in which cycle a repair lands and whether it
 writes the full row or the row it finds), the model keeps every possible state
-of that meter. A key whose result differs between them stops the test with
-``ModelError``, and a meter read that differs is accepted in any allowed form
-and narrows the states. A test that injects errors into the meter banks
-therefore clears ``METER_CONTROL.SWEEP`` first.
+of that meter. A result or a meter read that differs between them is accepted
+in any of its allowed forms, and the one the block gave narrows the states. An
+outcome that no rule decides (a read that may decode either of two different
+rows) stops the test with ``ModelError``. A test that injects errors into the
+meter banks clears ``METER_CONTROL.SWEEP`` first, because the model cannot
+tell when the sweep would find them, or tells the model when the sweep has
+logged a row (``meter_sweep_rewrote``).
 
 A plain byte token bucket of the two-rate three-color marker
 (``skmodel/token_bucket.py``), which shares nothing with the meter model, checks

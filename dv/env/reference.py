@@ -22,7 +22,7 @@ from skmodel.fields import (
     spill_from_stage_words,
 )
 from skmodel.meter import BURST_MAX, COLOR_NAMES, PROFILES, RATE_MAX, RED, MeterProfile, MeterRow
-from skmodel.metering import COMMAND_PLACE, FAIL, MEMORY_ID_METER, OP_READ, OP_WRITE
+from skmodel.metering import COMMAND_PLACE, FAIL, MEMORY_ID_METER, OP_READ, OP_WRITE, Open
 from skmodel.refmodel import LATENCY, ModelError, RefModel
 
 from . import coverage
@@ -178,41 +178,64 @@ class Reference:
         lanes = [None] * self.lanes
         for item in accept.lanes:
             lanes[item.lane] = (item.key, item.kind == LANE_MALFORMED)
-        results = self.model.beat(accept.cycle, lanes)
-        self.sample_meters(accept.cycle)
+        results = self.model.beat(accept.cycle, lanes, choices=True)
+        outcomes = self.model.meter_outcomes
+        self.sample_meters(accept.cycle, outcomes)
         for item in accept.lanes:
             result = results[item.lane]
-            key = item.key
-            self.model.statistics.count(result, key.frame_length, item.lane)
-            self.sample_corners(key, result)
-            self.sample_depth(key, accept.cycle)
-            self.sample_route(key, accept.cycle, result)
-            if result.err_bad_key:
-                coverage.sample_result_kind("err_bad_key")
-            elif result.err_uncorrectable:
-                coverage.sample_result_kind("err_uncorrectable")
-            elif result.spill_hit:
-                coverage.sample_result_kind("spill_hit")
-            else:
-                coverage.sample_result_kind("hit" if result.hit else "miss")
-            values = result.to_dict()
-            values["sideband_reserved"] = 0
-            item.expected = values
+            if isinstance(result, tuple):
+                # the block's result picks one of these, see observe
+                item.choices = result
+                item.open = outcomes[item.lane]
+                item.expected = [_values(choice) for choice in result]
+                continue
+            self._count(item, accept.cycle, result)
+            item.expected = _values(result)
         for conflict in self.model.meters.conflicts:
             self.error(conflict)
         self.model.meters.conflicts.clear()
 
+    def _count(self, item, cycle, result):
+        key = item.key
+        self.model.statistics.count(result, key.frame_length, item.lane)
+        self.sample_corners(key, result)
+        self.sample_depth(key, cycle)
+        self.sample_route(key, cycle, result)
+        if result.err_bad_key:
+            coverage.sample_result_kind("err_bad_key")
+        elif result.err_uncorrectable:
+            coverage.sample_result_kind("err_uncorrectable")
+        elif result.spill_hit:
+            coverage.sample_result_kind("spill_hit")
+        else:
+            coverage.sample_result_kind("hit" if result.hit else "miss")
+
     def expected(self, item):
-        """Expected fields of one lane of an accepted beat."""
+        """Expected fields of one lane of an accepted beat, or a list of the
+        fields it may have where the specification leaves its meter open (see
+        ``observe``)."""
         if not hasattr(item, "expected"):
             self.evaluate_until(item.cycle)
         if not hasattr(item, "expected"):
             raise ModelError(f"no result for a key accepted in cycle {item.cycle}, which the reference never saw")
         return item.expected
 
-    def sample_meters(self, cycle):
-        outcomes = self.model.meter_outcomes
+    def observe(self, item, values):
+        """The block gave ``values``, one of the results ``expected`` listed for
+        this lane, which narrows the model's open meter states."""
+        result = item.choices[item.expected.index(values)]
+        try:
+            self.model.meter_observe(item.open, result)
+        except ModelError as error:
+            self.error(f"key accepted in cycle {item.cycle}: {error}")
+        self._count(item, item.cycle, result)
+        self.sample_meters(item.cycle, {item.lane: (None, result.action.rate_class, _outcome(result))})
+        item.expected = values
+
+    def sample_meters(self, cycle, outcomes):
         for _, rate_class, outcome in outcomes.values():
+            if isinstance(outcome, Open):
+                continue
             if outcome == FAIL:
                 coverage.sample_meter_result("failed")
                 continue
@@ -877,6 +900,16 @@ class Reference:
         if any(strobe != FULL_STROBE for strobe in burst.strobes):
             return {SLVERR}
         return {OKAY}
+
+
+def _values(result):
+    values = result.to_dict()
+    values["sideband_reserved"] = 0
+    return values
+
+
+def _outcome(result):
+    return FAIL if result.err_uncorrectable else result.color
 
 
 def split_image_address(address):

@@ -111,6 +111,14 @@ class Scoreboard(uvm_component):
             self.error(f"{where}: result TKEEP {view.tkeep:#x}, expected {RESULT_LANE_KEEP:#x}")
         expected = self.reference.expected(item)
         actual = self.reference.decode_result(view.tdata, view.tuser)
+        if isinstance(expected, list):
+            # a meter state the specification leaves open: any allowed result, which then narrows it
+            if actual in expected:
+                self.reference.observe(item, actual)
+                expected = actual
+            else:
+                where += f" (none of {len(expected)} results the open meter state allows)"
+                expected = expected[0]
         if expected != actual:
             diff = ", ".join(
                 f"{name} {actual.get(name)!r} expected {value!r}"

@@ -3,11 +3,12 @@ memory, their errors, forwarding, repairs and the sweep, as the Meter errors
 and sweep section gives them.
 
 Where the specification leaves an outcome open (when the sweep visits a row,
-where a repair falls and what it writes, what a tag decoded from an
-uncorrectable codeword selects), every possible state of the meter is kept as
-a world. A key whose result differs between worlds raises ModelError. A
-command's read may differ between worlds, and the block's answer then narrows
-them.
+where a repair falls and what it writes), every possible state of the meter is
+kept as a world. A key or a command read whose outcome differs between worlds
+gets every outcome that some world gives, and the block's answer, once seen,
+narrows the worlds to those that give it. An outcome that no rule of the
+specification decides (a tag decoded from an uncorrectable codeword selecting
+between two different rows) raises ModelError.
 """
 
 from __future__ import annotations
@@ -93,6 +94,17 @@ class Decode:
 
 
 @dataclass(frozen=True)
+class Open:
+    """A lane whose outcome differs between the worlds of its meter: event
+    ``number``, the lane's place among the keys of that meter in its beat, and
+    the outcomes it may have."""
+
+    number: int
+    position: int
+    choices: frozenset
+
+
+@dataclass(frozen=True)
 class Alternative:
     outcome: tuple
     world: World
@@ -141,6 +153,8 @@ class Meters:
         self.busy = set()
         self.command_cycle = None
         self.commands = 0
+        self.events = 0
+        self.open = {}
         self.reports = []
         self.lost = 0
         self.uncertain = []
@@ -235,10 +249,23 @@ class Meters:
             for world in self._advance(rule, cycle):
                 alternatives.extend(self._keys(world, rule, cycle, keys))
             results = {alternative.outcome for alternative in alternatives}
-            if len(results) != 1 or UNKNOWN in next(iter(results)):
+            if any(UNKNOWN in result for result in results):
                 raise ModelError(self._open(rule, cycle, keys, results))
-            for (lane, _, _), outcome in zip(keys, next(iter(results))):
-                outcomes[lane] = outcome
+            if len(results) == 1:
+                for (lane, _, _), outcome in zip(keys, next(iter(results))):
+                    outcomes[lane] = outcome
+            else:
+                self.events += 1
+                number = self.events
+                self.open[number] = (rule, set(range(len(keys))))
+                alternatives = [
+                    replace(alternative, world=replace(
+                        alternative.world, reads=alternative.world.reads + ((number, alternative.outcome),)
+                    ))
+                    for alternative in alternatives
+                ]
+                for position, (lane, _, _) in enumerate(keys):
+                    outcomes[lane] = Open(number, position, frozenset(result[position] for result in results))
             found = {alternative.reports for alternative in alternatives}
             if len(found) == 1:
                 reports.extend(next(iter(found)))
@@ -265,7 +292,7 @@ class Meters:
             self.repair_rule = repaired
         self._log(reports, certain, cycle, f"meter reads of the beat of cycle {cycle}")
         for outcome in outcomes.values():
-            if outcome != FAIL:
+            if outcome != FAIL and not isinstance(outcome, Open):
                 self.colors[outcome] += 1
         return outcomes
 
@@ -592,18 +619,50 @@ class Meters:
 
     def observe(self, number, rule_id, outcome):
         """Keeps the worlds in which command ``number`` gave ``outcome``."""
-        rule = rule_id % self.rules
-        worlds = self.worlds.get(rule, [World()])
+        self._narrow(rule_id % self.rules, f"meter command {number}", lambda notes: notes.pop(number, outcome) == outcome)
+
+    def observe_key(self, open_lane, outcome):
+        """Keeps the worlds in which the lane of ``open_lane`` (an Open) had
+        ``outcome``; raises ModelError when none does."""
+        if open_lane.number not in self.open:
+            raise ModelError(f"event {open_lane.number} of the meters is not open")
+        rule, positions = self.open[open_lane.number]
+
+        def keeps(notes):
+            found = notes.get(open_lane.number)
+            if found is None or found[open_lane.position] == outcome:
+                if len(positions) == 1:
+                    notes.pop(open_lane.number, None)
+                return True
+            return False
+
+        self._narrow(rule, f"the key of event {open_lane.number}", keeps)
+        positions.discard(open_lane.position)
+        if not positions:
+            del self.open[open_lane.number]
+        if outcome != FAIL:
+            self.colors[outcome] += 1
+
+    def _narrow(self, rule, what, keeps):
         kept = []
-        for world in worlds:
+        for world in self.worlds.get(rule, [World()]):
             notes = dict(world.reads)
-            if number in notes and notes[number] != outcome:
-                continue
-            notes.pop(number, None)
-            kept.append(replace(world, reads=tuple(notes.items())))
+            if keeps(notes):
+                kept.append(replace(world, reads=tuple(notes.items())))
         if not kept:
-            raise ModelError(f"no state of meter {rule} gives {outcome} for meter command {number}")
+            raise ModelError(f"no state of meter {rule} allowed by the specification gives what {what} gave")
         self.worlds[rule] = _deduplicate(kept, self.beat_cycle or self.origin)
+
+    def sweep_rewrote(self, rule_id):
+        """The sweep was seen to log an uncorrectable bank of this meter and
+        rewrite it full; no key on the meter is in flight."""
+        rule = rule_id % self.rules
+        worlds = []
+        for world in self._advance(rule, (self.beat_cycle or self.origin) + REPAIR_LIMIT + 1):
+            if world.banks is None or not any(bank.error == UNCORRECTABLE for bank in world.banks):
+                raise ModelError(f"meter {rule} holds no uncorrectable bank for the sweep to rewrite")
+            worlds.append(replace(world, row=FULL_ROW, tags=(0, 0), banks=None, corrupted=None))
+        self.worlds[rule] = _deduplicate(worlds, self.beat_cycle or self.origin)
 
     # queries
 
@@ -635,8 +694,8 @@ class Meters:
         ]
 
     def _open(self, rule, cycle, keys, results):
-        names = ", ".join(sorted(str(result) for result in results))
         return (
-            f"cycle {cycle}: meter {rule} gives different outcomes ({names}) for the placements "
-            "of a repair or a sweep step that the specification leaves open"
+            f"cycle {cycle}: a read of meter {rule} may decode either of two different rows, "
+            "selected by a tag written from an uncorrectable codeword before the repair "
+            "landed; the specification does not say which"
         )

@@ -34,7 +34,7 @@ from .fields import (
 )
 from .geometry import MEMORY_ID_ACTION, Geometry
 from .meter import RED, MeterRow
-from .metering import FAIL, Meters
+from .metering import FAIL, Meters, Open
 from .walker import walk
 
 LATENCY = 40
@@ -781,13 +781,18 @@ class RefModel:
 
     # meters
 
-    def beat(self, cycle, lanes):
+    def beat(self, cycle, lanes, choices=False):
         """Results of one accepted beat, metered in key order. ``lanes`` holds,
         by lane, a Key, (Key, True) for a malformed key, or None for an empty
         lane. Beats must be given in acceptance order, each once, and a meter
         command before every beat it precedes. ``meter_outcomes`` keeps the
         meter, the class and the color (or FAIL) of each metered lane of the
-        last beat."""
+        last beat.
+
+        A lane whose meter outcome the specification leaves open raises
+        ModelError, or with ``choices`` gives a tuple of the Results it may
+        have, and its outcome in ``meter_outcomes`` is an Open to pass to
+        ``meter_observe`` with the outcome the block gave."""
         results = [None] * len(lanes)
         candidates = []
         for lane, item in enumerate(lanes):
@@ -805,20 +810,39 @@ class RefModel:
         for lane, rule_id, rate_class, _ in candidates:
             self.meter_outcomes[lane] = (rule_id % self.geometry.rules, rate_class, outcomes[lane])
         for lane, outcome in outcomes.items():
-            result = results[lane]
-            if outcome == FAIL:
-                results[lane] = Result(
-                    tag=result.tag,
-                    err_uncorrectable=1,
-                    action=self.fail_action(cycle),
-                    next_hop=self.fail_next_hop(cycle),
+            if not isinstance(outcome, Open):
+                results[lane] = self._metered(results[lane], outcome, cycle)
+            elif choices:
+                results[lane] = tuple(self._metered(results[lane], choice, cycle) for choice in sorted(outcome.choices, key=str))
+            else:
+                raise ModelError(
+                    f"cycle {cycle}: the meter of lane {lane}'s key may give any of {sorted(outcome.choices, key=str)}"
                 )
-                continue
-            action = result.action
-            if outcome == RED and self.meters.profile(action.rate_class, cycle).red_drop:
-                action = replace(action, verdict=VERDICT_DROP)
-            results[lane] = result.replace(action=action, metered=1, color=outcome)
         return results
+
+    def _metered(self, result, outcome, cycle):
+        if outcome == FAIL:
+            return Result(
+                tag=result.tag,
+                err_uncorrectable=1,
+                action=self.fail_action(cycle),
+                next_hop=self.fail_next_hop(cycle),
+            )
+        action = result.action
+        if outcome == RED and self.meters.profile(action.rate_class, cycle).red_drop:
+            action = replace(action, verdict=VERDICT_DROP)
+        return result.replace(action=action, metered=1, color=outcome)
+
+    def meter_observe(self, open_lane, result):
+        """The block gave ``result`` for a lane whose outcome was open."""
+        outcome = FAIL if result.err_uncorrectable else result.color
+        self.meters.observe_key(open_lane, outcome)
+
+    def meter_sweep_rewrote(self, rule_id, cycle=None):
+        """The sweep was seen to log an uncorrectable bank of a meter (UE_LOG
+        with the scrub bit), so it rewrote the row full. Call it once no key
+        on the meter is in flight. ``cycle`` is when it was seen."""
+        self.meters.sweep_rewrote(rule_id)
 
     def result(self, key, cycle, lane=0, malformed=False):
         """The result of a beat that carries this one key."""

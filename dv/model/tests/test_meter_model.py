@@ -277,6 +277,16 @@ def test_read_command_of_an_uncorrectable_row():
     assert color(model.result(key(6, 0), place + 70)) == GREEN
 
 
+def repeat_failure(place):
+    model = metered_model(lanes=2)
+    stage(model, peak=(0, 60_000), commit=(0, 60_000))
+    model.meter_apply(APPLIED)
+    inject(model, place + 40, 3, (10, 11), bank=1, row=MeterRow(3, 100, 100))
+    model.beat(place + 10, [key(5, 64), key(3, 64, tag=1)])
+    model.beat(place + 12, [None, key(3, 500)])
+    return model
+
+
 def test_two_lane_uncorrectable_read_and_its_repair():
     model = metered_model(lanes=2)
     stage(model, peak=(0, 60_000), commit=(0, 60_000))
@@ -289,9 +299,17 @@ def test_two_lane_uncorrectable_read_and_its_repair():
     assert model.meter_log() == [1 << 31 | 1 << 24 | 0x49 << 16 | 3]
     # taken by forwarding, whatever the repair did
     assert color(model.beat(a + 2, [None, key(3, 500)])[1]) == GREEN
-    # a read of the memory before or after the repair
+    # a read of the memory before the repair fails again, one after it does not
     with pytest.raises(ModelError):
         model.beat(a + 9, [None, key(3, 500)])
+    model = repeat_failure(place)
+    choices = model.beat(a + 9, [None, key(3, 500)], choices=True)[1]
+    assert sorted((result.err_uncorrectable, result.color) for result in choices) == [(0, GREEN), (1, 0)]
+    open_lane = model.meter_outcomes[1][2]
+    model.meter_observe(open_lane, choices[0] if choices[0].err_uncorrectable else choices[1])
+    assert {world.repair for world in model.meters.worlds[3]} <= set(range(a + 10, a + 17))
+    with pytest.raises(ModelError):
+        model.meter_observe(open_lane, choices[0])
 
 
 def test_two_lane_repair_lands_within_its_limit():
@@ -318,6 +336,10 @@ def test_failed_lane_zero_passes_a_full_row_to_lane_one():
     assert model.meters.rows(2) == {FULL_ROW, MeterRow(3, 700, 0)}
     with pytest.raises(ModelError):
         model.meter_row(2)
+    later = model.beat(place + 60, [None, key(2, 400)], choices=True)[1]
+    assert sorted(result.color for result in later) == [GREEN, RED]
+    model.meter_observe(model.meter_outcomes[1][2], [result for result in later if result.color == GREEN][0])
+    assert model.meter_row(2) == MeterRow(3, 400, 400)
 
 
 def test_second_uncorrectable_read_while_a_repair_may_wait():
