@@ -186,7 +186,7 @@ class Reference:
             if isinstance(result, tuple):
                 # the block's result picks one of these, see observe
                 item.choices = result
-                item.open = outcomes[item.lane]
+                item.open = outcomes[item.lane][2]
                 item.expected = [_values(choice) for choice in result]
                 continue
             self._count(item, accept.cycle, result)
