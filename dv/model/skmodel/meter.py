@@ -117,7 +117,7 @@ def signed_lag(clock, finish):
     return (clock - finish + HALF) % MODULUS - HALF
 
 
-class MeterClocks:
+class Clock:
     """The profiles in force and both clocks of every profile, per acceptance
     cycle. Accumulators are kept unbounded, so that the bytes a clock advanced
     between two cycles can be read off; a clock's value is taken modulo 2^56."""

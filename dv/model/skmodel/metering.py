@@ -22,7 +22,7 @@ from .meter import (
     PROFILES,
     REBASE_LAG,
     ZERO_PROFILE,
-    MeterClocks,
+    Clock,
     MeterProfile,
     apply_key,
     signed_lag,
@@ -143,7 +143,7 @@ class Meters:
 
     def reset(self, cycle):
         self.origin = cycle
-        self.clocks = MeterClocks(cycle)
+        self.clocks = Clock(cycle)
         self.staged = [ZERO_PROFILE] * PROFILES
         self.worlds = {}
         self.sweep = [(cycle, True)]
@@ -478,7 +478,7 @@ class Meters:
             world.repair is not None and world.repair > cycle
             for world in self.worlds.get(self.repair_rule, ())
         }
-        if pending == {False}:
+        if pending <= {False}:
             self.repair_rule = None
             return False
         return True if pending == {True} else None

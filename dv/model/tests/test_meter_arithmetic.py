@@ -8,7 +8,7 @@ from skmodel.meter import (
     RATE_MAX,
     RED,
     YELLOW,
-    MeterClocks,
+    Clock,
     MeterProfile,
     MeterRow,
     ZERO_PROFILE,
@@ -178,7 +178,7 @@ def test_rate_register():
 
 
 def test_clocks_advance_per_acceptance_cycle_at_the_rate_in_force():
-    clocks = MeterClocks(10)
+    clocks = Clock(10)
     assert clocks.clocks(4, 10) == (0, 0)
     profiles = [ZERO_PROFILE] * 16
     profiles[4] = MeterProfile(3 << 23, ONE_BYTE, 100, 100)
@@ -200,7 +200,7 @@ def test_clocks_advance_per_acceptance_cycle_at_the_rate_in_force():
 
 
 def test_clock_wraps_with_its_56_bit_accumulator():
-    clocks = MeterClocks(0)
+    clocks = Clock(0)
     profiles = [ZERO_PROFILE] * 16
     profiles[1] = MeterProfile(RATE_MAX, 0, 0, 0)
     clocks.apply(0, profiles)

@@ -3,7 +3,7 @@ import random
 import pytest
 
 from skmodel import token_bucket
-from skmodel.meter import FULL_ROW, PROFILES, ZERO_PROFILE, MeterClocks, MeterProfile, apply_key
+from skmodel.meter import FULL_ROW, PROFILES, ZERO_PROFILE, Clock, MeterProfile, apply_key
 from skmodel.token_bucket import TwoRateMarker, mark_stream
 
 ONE_BYTE = 1 << 24
@@ -33,7 +33,7 @@ def random_stream(rng, count, busy):
 
 
 def model_colors(profile, arrivals):
-    clocks = MeterClocks(0)
+    clocks = Clock(0)
     profiles = [ZERO_PROFILE] * PROFILES
     profiles[RATE_CLASS] = profile
     clocks.apply(0, profiles)
