@@ -42,6 +42,7 @@ sk_update.sv
 sk_csr_pkg.sv
 sk_csr_counters.sv
 sk_csr_write.sv
+sk_csr_meter.sv
 sk_csr_read.sv
 sk_csr.sv
 
@@ -50,5 +51,12 @@ sk_scrub.sv
 sk_ecc_log.sv
 sk_ecc.sv
 sk_stats.sv
+
+// meters
+sk_meter_profiles.sv
+sk_meter_mem.sv
+sk_meter_loop.sv
+sk_meter_issue.sv
+sk_meter.sv
 
 sk_acl_top.sv
