@@ -4,7 +4,6 @@ from dataclasses import dataclass
 import cocotb
 from harness import RandomBench, expect
 
-LATENCY = 40
 ROOT_STAGE = 2
 LAST_READ_STAGE = 34
 # the commit engine answers three cycles after the request and takes no command for four
@@ -12,6 +11,7 @@ RESPONSE_DELAY = 3
 EVALUATE_DELAY = 2
 COMMAND_GAP = 4
 EARLIEST_FREE = 3
+LATEST_FREE = 35
 PROFILE_LIMIT = 64
 
 FREE, ACTIVE, DRAINING, RETIRING = 0, 1, 2, 3
@@ -160,7 +160,7 @@ class Bench(RandomBench):
                 self.count["reclaims"] += 1
                 self.slowest = max(self.slowest, age)
             else:
-                expect(state == DRAINING and age < LATENCY,
+                expect(state == DRAINING and age <= LATEST_FREE,
                        f"cycle {self.cycle}: region {region} is {state} {age} cycles after retiring")
 
     def check_keys(self, observed):
