@@ -1651,14 +1651,17 @@ cycle b - 39. No key accepted in cycle b - 40 is metered on any meter.
 * Write (op 1) writes the row from those three registers.
 * Reset (op 2) writes a full row (class 0, both finish values 0).
 
-A command takes its row as a key does (see `Meter errors and sweep`_). Only
-a read command reports the errors of its read, as a sweep step does, and a
-command's place in the forwarding window is that of a key accepted in cycle
-b - 40.
+A command takes its row as a key does (see `Meter errors and sweep`_) and
+writes its result to every bank, a read command the row it read. Its place in
+the forwarding window is that of a key accepted in cycle b - 40. Only a read
+command reports the errors of its read, reading every bank as a sweep step
+does.
 
 A ``METER_CMD`` holds the control port: its B, and every later write, wait
 until it has executed, which at full load takes at most 64 cycles. A command
-written before ``STATUS.INIT_DONE`` waits for the end of the initialization.
+written before the meter rows are initialized waits for that. The meter rows
+are initialized within ``RULES + 16`` cycles of the end of reset, so the B of
+such a command can come before ``STATUS.INIT_DONE`` is set.
 SLVERR and no effect for a rule ID not below ``RULES`` or op 3. A read whose
 row is uncorrectable rewrites it full, returns the full row, is logged as
 found by the scrubber and responds SLVERR.
@@ -1678,9 +1681,10 @@ rule's row.
 A key reads its meter row from the memory unless an update of the same meter
 is still in flight, in which case it takes that update's row and the outcome
 of its own read is ignored. An update is in flight for the keys accepted up to
-``METER_WINDOW`` = 5 cycles after it (a metered key, a command, a sweep step
-that writes, or a repair), and a lane-1 key takes lane 0's row when both keys
-of its beat are metered by the same meter. A key in lane r that reads the
+``METER_WINDOW`` = 5 cycles after it (a metered key, a command or a sweep
+step), a queued repair is in flight until its write has landed in every bank,
+and a lane-1 key takes lane 0's row when both keys of its beat are metered by
+the same meter. A key in lane r that reads the
 memory decodes the rows of banks ``(0, r)`` and ``(1, r)``. Only a metered key
 that reads the memory reports its errors, each bank its own report:
 
@@ -1695,21 +1699,28 @@ that reads the memory reports its errors, each bank its own report:
 
 A metered key in lane w writes the banks of writer w, except lane 0 when
 lane 1 of its beat is metered by the same meter. With ``LANES = 2`` a key that
-found an uncorrectable error also queues a repair, which writes the full row
-to all four banks within 16 cycles. If a repair is already queued, no repair
-is queued and the row keeps its faulty banks, so a later key may fail on it
-again.
+found an uncorrectable error also queues a repair of its row. The repair
+takes the next cycle in which no key is read from the meter memory, ahead of
+commands and the sweep, and writes the row as every update before it left it
+to all four banks with equal tags. Until that write has landed, every key,
+command and sweep step on the row takes the repair's row. A repair therefore
+never changes a color. If a repair is already queued, or lane 0 of the same
+beat queues one for another row, no repair is queued, and the row keeps its
+faulty bank until the sweep or a later failing key repairs it, so a later key
+may fail on it again.
 
 The meter sweep runs while ``METER_CONTROL.SWEEP`` is set (the reset value).
 It visits one row at a time, in ascending order, in cycles in which no key is
 read from the meter memory, with a waiting command taking every second such
 cycle. A sweep step reads every bank of its row. If an update of the row is in
-flight, it does nothing. Otherwise a corrected bank is counted as above and
-the corrected row is written to every bank, an uncorrectable bank is logged
-with [30] set and the full row is written to every bank, and a row of class k
-(not 0) that lags either clock of profile k by more than ``2^30`` (that is,
-``((V - T) mod 2^32)`` above ``2^30`` and below ``2^31``) is written full.
-``METER_SWEEP`` counts completed passes. The sweep never changes a color: a
+flight, it does nothing. Otherwise it writes the row back to every bank with
+equal tags: a corrected bank is counted as above and the corrected row is
+written, an uncorrectable bank is logged with [30] set and the full row is
+written, a row of class k (not 0) that lags either clock of profile k by more
+than ``2^30`` (that is, ``((V - T) mod 2^32)`` above ``2^30`` and below
+``2^31``, with the clock of the step's cycle) is written full, and any other
+row is written unchanged. ``METER_SWEEP`` counts completed passes, each when
+the step of the last row is applied. The sweep never changes a color: a
 row that it writes full was full already, or was corrupt.
 
 Error reports of the meter banks enter the arbitration of `ECC errors and
