@@ -171,6 +171,107 @@ def sample_lanes_commit_switch(case):
     pass
 
 
+METER_COLORS = ["green", "yellow", "red"]
+METER_FORWARD_PATTERNS = ["one_lane", "lane0_lane0", "lane0_lane1", "lane1_lane0", "lane1_lane1"]
+METER_DISTANCES = range(1, 9)
+
+
+@CoverPoint(
+    "sk.meter.forwarding",
+    xf=lambda pattern, distance, color: f"{pattern}.d{distance}.{color}",
+    bins=[f"{pattern}.d{distance}.{color}" for pattern in METER_FORWARD_PATTERNS
+          for distance in METER_DISTANCES for color in METER_COLORS]
+    + [f"same_beat.d0.{color}" for color in METER_COLORS],
+)
+def sample_meter_forwarding(pattern, distance, color):
+    pass
+
+
+@CoverPoint(
+    "sk.meter.lane_pair",
+    xf=lambda first, second: f"{first}.{second}",
+    bins=[f"{first}.{second}" for first in METER_COLORS for second in METER_COLORS],
+)
+def sample_meter_lane_pair(first, second):
+    pass
+
+
+@CoverPoint(
+    "sk.meter.command_offset",
+    xf=lambda op, offset: f"{op}.{offset}",
+    bins=[f"{op}.{offset}" for op in ("read", "write", "reset") for offset in (-42, -41, -39, -38)],
+)
+def sample_meter_command_offset(op, offset):
+    pass
+
+
+@CoverPoint(
+    "sk.meter.apply_offset",
+    xf=lambda which, offset: f"{which}.{offset}",
+    bins=[f"{which}.{offset}" for which in ("first", "second") for offset in (-2, -1, 0, 1)],
+)
+def sample_meter_apply_offset(which, offset):
+    pass
+
+
+@CoverPoint(
+    "sk.meter.class_change",
+    xf=lambda case: case,
+    bins=[f"reset.d{distance}" for distance in range(1, 7)]
+    + [f"sweep.{span}" for span in ("early", "window", "late")],
+)
+def sample_meter_class_change(case):
+    pass
+
+
+@CoverPoint(
+    "sk.meter.bank_error",
+    xf=lambda bank, bits: f"bank{bank}.{bits}",
+    bins=[f"bank{bank}.{bits}" for bank in range(4) for bits in ("data", "tag")],
+)
+def sample_meter_bank_error(bank, bits):
+    pass
+
+
+@CoverPoint(
+    "sk.meter.error",
+    xf=lambda kind: kind,
+    bins=[
+        "key_corrected",
+        "key_uncorrectable",
+        "sweep_corrected",
+        "sweep_uncorrectable",
+        "command_uncorrectable",
+        "action_uncorrectable",
+    ],
+)
+def sample_meter_error(kind):
+    pass
+
+
+@CoverPoint(
+    "sk.meter.after_uncorrectable",
+    xf=lambda distance: f"d{distance}",
+    bins=[f"d{distance}" for distance in range(1, 7)],
+)
+def sample_meter_after_uncorrectable(distance):
+    pass
+
+
+@CoverPoint(
+    "sk.meter.unmetered",
+    xf=lambda kind: kind,
+    bins=["miss", "bad_key", "fail", "class0"],
+)
+def sample_meter_unmetered(kind):
+    pass
+
+
+@CoverPoint("sk.meter.red", xf=lambda kind: kind, bins=["dropped", "kept"])
+def sample_meter_red(kind):
+    pass
+
+
 def hits(name):
     return dict(coverage_db[name].detailed_coverage)
 
