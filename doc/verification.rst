@@ -720,6 +720,122 @@ the row assembly cancel. A row lands only when both copies have written it, so
 the rate is counted in cycles free in both copies, which at full load with
 every key reading the memory is one in eight.
 
+Meters
+~~~~~~
+
+These tests are registered in ``dv/tests_meter.mk`` and run with 4 profiles,
+1 tree, 8-slot leaves, 1,024 rules and 16 spill entries, with one lane unless
+their name ends in ``_lanes2``. Their rule sets are a few hundred rules that
+each match one destination host, a share of them IPv6, so a test picks the
+rule and the frame length of every key. Every result's TDATA and TUSER is
+checked against the model, which applies keys to their meters in key order
+with the integer arithmetic of the interface specification, and the tests
+add checks of their own, also computed by the model: colors counted in
+counters 13 to 15, rows read back by meter read commands, ``UE_LOG`` entries
+and the counts of failed results. Where a test needs a key in a given cycle it
+plans each beat for the cycle in which it will be accepted, from the phase of
+slot 7 that it measures first, and fills the other cycles with keys on other
+rules or with beats that carry no key. A profile whose rates are 0 keeps its
+clocks at 0, so the rows that a test writes with a meter write command hold
+exactly the tokens it chooses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What is checked
+   * - ``top_meter_forwarding``, ``top_meter_forwarding_lanes2``
+     - A hot rule among keys on other rules, misses and hits of class 0, at
+       three shares of the keys, with rates that make about a third of its
+       bytes green, a third yellow and the rest red. The test runs until every
+       bin of ``sk.meter.forwarding`` for its lane count is hit: each color at
+       every distance from 1 to 8 cycles after the previous key on the meter,
+       in one lane, and at two lanes for each pair of lanes and for both lanes
+       of one beat. At two lanes it then writes a row and sends one beat with
+       both keys on the meter for each of the nine pairs of colors, among them
+       lane 0 red on a row with a debt and lane 1 green with a smaller frame.
+   * - ``top_meter_pass_test``
+     - Review row 28. Rows written by commands, then keys: frames longer than
+       the burst on rows lagging and leading their clocks, frames of length 0,
+       frames of exactly the tokens that a leading row holds and one byte
+       more, and a 16 MiB burst on rows lagging by 2^30, by the largest lag a
+       live row reaches before the sweep rewrites it, and by up to one byte
+       less than half the modulus, where a full bucket passes any frame, and by
+       half the modulus, where the row reads as leading. Each case is also
+       checked to give the colors it is built for, and the row is read back.
+   * - ``top_meter_class_change``
+     - Review row 26. A commit moves the rule of ID 1,023 between classes 3 and
+       5. With the sweep off and keys on other rules in every admitted cycle,
+       a reset command is aimed at the cycle without a key 1 to 6 cycles after
+       the first key of the new class, from a delay learned with read
+       commands first. With the sweep on and no other traffic, the rule's row
+       is written in the old class lagging by more than 2^30, and the first
+       new-class key is placed at 25 offsets around the end of a sweep pass,
+       which comes right after the sweep reads that last row. A later key on
+       the rule must show the debt of the first key, which a rewrite over its
+       update would have cleared.
+   * - ``top_meter_commands``
+     - Meter read, write and reset commands against a rule that takes most
+       keys at full load, until each kind of command has keys on the rule
+       accepted at b - 42, b - 41, b - 39 and b - 38 of its B. Then rows
+       written with finish values behind their class's clocks by 2^30 + 1,
+       exactly 2^30, just under half the modulus in one bucket only and half
+       the modulus, and one on a running clock, read back after two sweep
+       passes: rewritten full exactly when they lag by more than 2^30 and
+       less than 2^31.
+   * - ``top_meter_apply``
+     - Pairs of ``METER_APPLY`` writes at full load, the second right behind
+       the first, with and without new settings staged between them, until
+       metered keys were accepted at b - 2 to b + 1 of both. Every second B
+       comes at least 40 cycles after the first, and every B within 48
+       cycles of its handshake. Red results are dropped or kept as the red
+       drop bit in force says. Misses, bad keys, hits of class 0 and hits of a
+       rule whose action word is uncorrectable are never metered: TUSER bits
+       34:32 of each are zero and their rules' rows read back unchanged.
+   * - ``top_meter_ecc``
+     - Review row 29, with the sweep off. A single-bit error in a row is
+       corrected once, counted and named in ``CORR_LAST``. A double-bit error
+       meets a metered key and a second key 1 to 6 cycles later, and then keys
+       at all of those distances: one failed result and one ``UE_LOG`` entry
+       each time, the later keys metered on a full row. A read command of an
+       uncorrectable row answers SLVERR with the full row and is logged as
+       found by the scrubber. With the sweep on, a double-bit and a
+       single-bit error in rows that no key reads are found by the sweep, and
+       keys on the first are then colored on a full row.
+   * - ``top_meter_banks``
+     - Review row 25. A double-bit error in each of the four banks, in the
+       data bits and with the tag bit, written by a meter write command. The
+       first key comes in the lane that reads the bad bank, alone in its beat,
+       and beats follow at every distance from 1 to 8 cycles with keys in both
+       lanes and in either lane alone, then more after the repair. One result
+       fails and one ``UE_LOG`` entry names the bank, the reader lane and the
+       row.
+   * - ``top_meter_action_fail``
+     - Review row 27. Both lanes on one metered rule with lane 1's copy of the
+       rule's action word uncorrectable, then, after a commit, lane 0's copy.
+       The failing lane's key is not metered and the other lane's update is
+       kept, alone in its beat or beside the failing key, on a profile whose
+       clocks stand still so that every update shows in later colors.
+   * - ``top_meter_full_rate``, ``top_meter_full_rate_lanes2``
+     - Every key metered, mixed IPv4 and IPv6, on rules of all fifteen classes
+       in every lane of seven beats in eight cycles, while a tree with other
+       classes is written and committed and the sweep runs. No slot refused,
+       no key without its result, every result at exactly L = 40. The test
+       prints the beats, keys and colors of the span.
+   * - ``top_meter_rate``
+     - Long-run accuracy: three rules over-subscribed at least five times at
+       1 and 2 Gb/s, 10 and 25 Gb/s, and 100 and 200 Gb/s committed and peak.
+       Over 50,000 cycles the green bytes in the results must be within 1 %
+       of the committed rate and the green and yellow bytes within 1 % of the
+       peak rate. One line a setting gives the figures.
+   * - ``top_meter_reset``, ``top_meter_reset_lanes2``
+     - Reset in mid-traffic with meters active and a ``METER_APPLY`` on its
+       way, an access on every port in the first cycle after it, then staged
+       settings, clocks and color counters at zero, the sweep on, every row
+       full, and frames of length 0 green and others red before any apply. A
+       meter read written in the first cycle after a second reset is answered
+       only after the initialization.
+
 Cover points
 ------------
 
@@ -791,6 +907,37 @@ test exports its bins, which ``make coverage`` sums.
      - A key whose result a profile, route or spill commit changes, accepted
        at T - 2, T - 1, T and T + 1 in each key lane of a beat with keys in
        both lanes, in lane 0 only and in lane 1 only.
+   * - ``sk.meter.forwarding``
+     - A metered key and the color it gets, by its distance in cycles from the
+       previous metered key on the same meter (1 to 8) and the lanes of the
+       two keys: one lane, lane 0 then lane 0, lane 0 then 1, 1 then 0 and 1
+       then 1, and both lanes of one beat.
+   * - ``sk.meter.lane_pair``
+     - Both keys of a beat metered by one meter, in each of the nine pairs of
+       colors.
+   * - ``sk.meter.command_offset``
+     - A key on a command's meter accepted at b - 42, b - 41, b - 39 and
+       b - 38 of a read, a write and a reset command's B.
+   * - ``sk.meter.apply_offset``
+     - A metered key accepted at b - 2, b - 1, b and b + 1 of the B of a
+       ``METER_APPLY`` and of one written right behind it.
+   * - ``sk.meter.class_change``
+     - A reset command taking effect 1 to 6 cycles after the first key of a
+       new class, and the first new-class key accepted 50 or more, 34 to 49,
+       and fewer than 34 cycles before the end of the sweep pass that reads
+       its row last.
+   * - ``sk.meter.bank_error``
+     - A double-bit error in each of the four meter banks, in the data bits
+       and with the tag bit.
+   * - ``sk.meter.error``
+     - A corrected and an uncorrectable meter row found by a key, corrected
+       and uncorrectable rows found by the sweep, an uncorrectable row read by
+       a read command, and a metered rule whose action word is uncorrectable.
+   * - ``sk.meter.after_uncorrectable``
+     - A key on the meter 1 to 6 cycles after a key that failed on an
+       uncorrectable meter row.
+   * - ``sk.meter.unmetered``
+     - A miss, a bad key, a fail result and a hit of class 0.
 
 The head-and-slot bench samples its own cover points
 (``dv/unit/mnt/mnt_coverage.py``), which ``make coverage`` sums with the

@@ -280,11 +280,6 @@ def sample_meter_unmetered(kind):
     pass
 
 
-@CoverPoint("sk.meter.red", xf=lambda kind: kind, bins=["dropped", "kept"])
-def sample_meter_red(kind):
-    pass
-
-
 def hits(name):
     return dict(coverage_db[name].detailed_coverage)
 

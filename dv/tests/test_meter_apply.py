@@ -2,7 +2,6 @@ import cocotb
 import pyuvm
 from meter_helpers import (
     OP_READ,
-    RED,
     KeyMaker,
     MeterTest,
     Profile,
@@ -14,7 +13,7 @@ from meter_helpers import (
 )
 from skmodel import regs
 from skmodel.ecc import ACTION_WORD_STORED
-from skmodel.fields import TARGET_ACTION, VERDICT_DROP
+from skmodel.fields import TARGET_ACTION
 from skmodel.geometry import MEMORY_ID_ACTION
 from skmodel.walker import walk
 
@@ -92,10 +91,9 @@ class MeterApply(MeterTest):
             after = await self.read_row(rule_id)
             assert after == row, f"rule {rule_id}: meter {row} became {after} with no metered key"
         self.sample_unmetered()
-        self.sample_red()
         await self.finish_meters()
         coverage.require_bins("sk.meter.unmetered", ["miss", "bad_key", "fail", "class0"], self.coverage_start)
-        coverage.require_bins("sk.meter.red", ["dropped", "kept"], self.coverage_start)
+        coverage.require_bins("sk.meter.result", ["red", "red_dropped"], self.coverage_start)
 
     async def read_row(self, rule_id):
         _, row = await meter_command(self.control, OP_READ, rule_id)
@@ -185,9 +183,3 @@ class MeterApply(MeterTest):
                 coverage.sample_meter_unmetered("miss")
             elif values["rule_id"] in class0:
                 coverage.sample_meter_unmetered("class0")
-
-    def sample_red(self):
-        for entry in self.log.metered():
-            if entry.color == RED:
-                dropped = entry.expected["verdict"] == VERDICT_DROP
-                coverage.sample_meter_red("dropped" if dropped else "kept")

@@ -163,12 +163,15 @@ class MeterEcc(MeterTest):
         await control.meter_sweep(False)
         assert logged == [(1, 1, 0, MEMORY_ID_METER, double_rule)], f"UE_LOG held {logged} from the sweep"
         assert await control.counter(regs.COUNT_CORRECTED) - corrected == 1
-        self.reference.model.meter_sweep_rewrote(double_rule, cycle_now())
         coverage.sample_meter_error("sweep_uncorrectable")
         coverage.sample_meter_error("sweep_corrected")
 
+        # the model cannot know when the sweep came, so a read settles it first
+        for rule_id in (double_rule, single_rule):
+            _, row = await meter_command(control, OP_READ, rule_id)
+            if rule_id == double_rule:
+                assert row == MeterRow(0, 0, 0), f"row {rule_id} reads {row} after the sweep logged it"
         failed = self.env.scoreboard.kinds["uncorrectable"]
         await place_keys(self, {0: [self.maker.key(double_rule, 1400)], 20: [self.maker.key(double_rule, 1400)]})
         await settle(self, SETTLE)
         assert self.env.scoreboard.kinds["uncorrectable"] == failed, "a key failed on a row the sweep rewrote"
-        _, row = await meter_command(control, OP_READ, double_rule)

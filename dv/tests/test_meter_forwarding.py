@@ -144,7 +144,8 @@ class MeterForwarding(MeterTest):
 
 def pair_cases(profile):
     """A row and two frames for each pair of colors, lane 0 then lane 1, found with
-    the model's arithmetic at clocks of zero."""
+    the model's arithmetic at clocks of zero. Rows with a debt and frames within
+    the burst are taken where they give the pair."""
     cases = {}
     for peak_finish, commit_finish, first, second in itertools.product(
         PAIR_FINISHES, PAIR_FINISHES, PAIR_FRAMES, PAIR_FRAMES
@@ -154,7 +155,10 @@ def pair_cases(profile):
         row = MeterRow(PAIR_CLASS, peak_finish, commit_finish)
         color0, after = apply_key(row, PAIR_CLASS, first, 0, 0, profile)
         color1, _ = apply_key(after, PAIR_CLASS, second, 0, 0, profile)
-        cases.setdefault((color0, color1), (row, (first, second)))
+        longer = (first > profile.peak_burst) + (second > profile.peak_burst)
+        rank = (longer, peak_finish == 0, commit_finish == 0)
+        if (color0, color1) not in cases or rank < cases[(color0, color1)][0]:
+            cases[(color0, color1)] = (rank, row, (first, second))
     missing = [(a, b) for a in range(3) for b in range(3) if (a, b) not in cases]
     assert not missing, f"no row and frames give the color pairs {missing}"
-    return [(first, second, *cases[(first, second)]) for first in range(3) for second in range(3)]
+    return [(first, second, *cases[(first, second)][1:]) for first in range(3) for second in range(3)]
