@@ -819,22 +819,24 @@ exactly the tokens it chooses.
    * - ``top_meter_full_rate``, ``top_meter_full_rate_lanes2``
      - Every key metered, mixed IPv4 and IPv6, on rules of all fifteen classes
        in every lane of seven beats in eight cycles, while a tree with other
-       classes is written and committed and the sweep runs. No slot refused,
-       no key without its result, every result at exactly L = 40. The test
+       classes is written and committed, and on until a sweep pass ends in the
+       cycles that keys leave free. No slot refused, no key without its
+       result, every result at exactly L = 40, and every color seen. The test
        prints the beats, keys and colors of the span.
    * - ``top_meter_rate``
-     - Long-run accuracy: three rules over-subscribed at least five times at
-       1 and 2 Gb/s, 10 and 25 Gb/s, and 100 and 200 Gb/s committed and peak.
-       Over 50,000 cycles the green bytes in the results must be within 1 %
-       of the committed rate and the green and yellow bytes within 1 % of the
+     - Long-run accuracy: three rules offered at least twice their peak rate
+       at 1 and 2 Gb/s, 10 and 25 Gb/s, and 100 and 200 Gb/s committed and
+       peak. Over 30,000 cycles the green bytes in the results must be within
+       1 % of the committed rate and the green and yellow bytes within 1 % of the
        peak rate. One line a setting gives the figures.
    * - ``top_meter_reset``, ``top_meter_reset_lanes2``
      - Reset in mid-traffic with meters active and a ``METER_APPLY`` on its
        way, an access on every port in the first cycle after it, then staged
        settings, clocks and color counters at zero, the sweep on, every row
        full, and frames of length 0 green and others red before any apply. A
-       meter read written in the first cycle after a second reset is answered
-       only after the initialization.
+       meter read of a rule metered before a second reset, written in the
+       first cycle after it, is answered no earlier than the meter rows can all
+       be initialized and reads the full row.
 
 Cover points
 ------------

@@ -10,6 +10,7 @@ from skmodel.fields import VERDICT_PERMIT, Action, Rule, ipv4_prefix
 from update_helpers import write_rows
 
 from env import coverage
+from env.axi_agents import OKAY
 from env.base_test import SkBaseTest, pack_beat
 from env.clocking import cycle_now, wait_cycles
 from env.control import Control
@@ -23,16 +24,13 @@ HALF_MODULUS = 1 << 31
 REBASE_LAG = 1 << 30
 # the largest lag that a live row reaches before the sweep rewrites it
 LARGEST_LAG = (1 << 30) + (1 << 26) + (1 << 25)
-BURST_MAX = (1 << 25) - 1
-METER_WINDOW = 5
 # a command whose B is first offered in cycle b stands where a key accepted in b - 40 would
 COMMAND_HOLE = 40
 OP_NAMES = ("read", "write", "reset")
 OP_READ, OP_WRITE, OP_RESET = range(3)
 MEMORY_ID_METER = 0x48
-# data bits of a meter bank row: class 3:0, peak finish 35:4, committed finish 67:36, tag 68
+# the tag is data bit 68 of a bank row, after the class and the two finish values
 TAG_BIT = 68
-PEAK_BITS = range(4, 36)
 SLOTS = 8
 STOP = object()
 
@@ -40,10 +38,6 @@ STOP = object()
 def rate(bytes_per_cycle):
     """Rate register value of a rate in bytes per cycle."""
     return round(bytes_per_cycle * (1 << FRACTION_BITS))
-
-
-def rate_bytes(register):
-    return register / (1 << FRACTION_BITS)
 
 
 @dataclass(frozen=True)
@@ -75,13 +69,9 @@ async def apply_profiles(control, profiles):
     return await control.meter_apply()
 
 
-async def meter_command(control, op, rule_id, row=None, expect=None):
-    """A meter command through the control agent, as (B cycle, row read or None)."""
-    kwargs = {} if expect is None else {"expect": expect}
-    answer = await control.meter_command(op, rule_id, row, **kwargs)
-    if isinstance(answer, tuple):
-        return answer
-    return answer, None
+async def meter_command(control, op, rule_id, row=None, expect=OKAY):
+    """A meter command, as (B cycle, row read or None)."""
+    return tuple(await control.meter_command(op, rule_id, row, expect=expect))
 
 
 # rules that each match one host pair
@@ -322,13 +312,6 @@ async def run_plan(test, plan, phase):
     sequence = PlannedSequence("planned", plan, phase, test.lanes)
     await sequence.start(test.env.keys.sequencer)
     return sequence.predicted
-
-
-def check_plan(test, predicted, first_index):
-    """Every planned beat was taken in the cycle its plan was made for."""
-    taken = test.env.keys.monitor.cycles[first_index : first_index + len(predicted)]
-    late = [(want, got) for want, got in zip(predicted, taken) if want != got]
-    assert not late, f"{len(late)} planned beats taken in other cycles, first {late[0]}"
 
 
 async def settle(test, cycles=64):

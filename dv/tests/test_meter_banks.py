@@ -20,7 +20,10 @@ from skmodel.meter import MeterRow
 from env import coverage
 
 METER_CLASS = 1
-PROFILES = {METER_CLASS: Profile(rate(4), rate(2), 6000, 3000), 2: Profile(rate(30), rate(15), 9000, 4000)}
+# Where the repair falls among the keys right after the failing one, and so which
+# of their updates it overwrites, is left open, so the buckets are far larger
+# than the frames and every metered key is green in every placement.
+PROFILES = {METER_CLASS: Profile(rate(4), rate(2), 60_000, 30_000), 2: Profile(rate(30), rate(15), 9000, 4000)}
 BANKS = 4
 PATTERNS = {"data": (6, 51), "tag": (TAG_BIT, 20)}
 DISTANCES = range(1, 9)
@@ -40,7 +43,8 @@ class MeterBanks(MeterTest):
     lane 0 only and in lane 1 only, and more beats after the repair has had time
     to land. Exactly one result fails and one UE_LOG entry names the bank, the
     reader lane and the row, and every color is checked against the model. The
-    sweep is off, so the repair alone mends the banks."""
+    sweep is off, so the repair alone mends the banks, and later keys in the
+    reader lane must not fail again."""
 
     async def body(self):
         assert self.lanes == 2, "the test is set for two lanes"
@@ -81,9 +85,9 @@ class MeterBanks(MeterTest):
         placements = {0: self.beat(rule_id, first, 900)}
         for distance in DISTANCES:
             pattern = FOLLOWING[(distance + bank) % len(FOLLOWING)]
-            placements[distance] = self.beat(rule_id, pattern, 300 + 100 * distance)
+            placements[distance] = self.beat(rule_id, pattern, 64 + 16 * distance)
         for index, pattern in enumerate(CHECKS):
-            placements[40 + 12 * index] = self.beat(rule_id, pattern, 700)
+            placements[40 + 12 * index] = self.beat(rule_id, pattern, 200)
         failed = self.env.scoreboard.kinds["uncorrectable"]
         start_entries = len(self.log.entries)
         await place_keys(self, placements)

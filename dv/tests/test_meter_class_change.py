@@ -189,6 +189,8 @@ class MeterClassChange(MeterTest):
             check = self.maker.key(self.rule, CHECK_FRAME)
             await self.send_keys([(check, check.to_int())])
             self.expect_after(self.env.scoreboard.accepted[-1].cycle, RED)
+            # the next write stands 40 cycles before its B, so it must not pass the check key
+            await wait_cycles(self.dut, COMMAND_HOLE + SLOTS)
             last = end
         await watch.stop()
         await settle(self, 16)
@@ -200,8 +202,14 @@ class MeterClassChange(MeterTest):
                 None,
             )
             assert entry is not None, f"no result for the check key of cycle {cycle}"
+            before = [
+                (item.cycle, item.key.frame_length, item.expected["rate_class"], item.metered, item.color)
+                for item in self.log.entries
+                if item.rule_id == self.rule and cycle - 400 <= item.cycle <= cycle
+            ]
             assert entry.color == color, (
-                f"check key of cycle {cycle} colored {entry.color} by the model, the case is built for {color}"
+                f"check key of cycle {cycle} colored {entry.color} by the model, the case is built for "
+                f"{color}; keys on the rule before it (cycle, frame, class, metered, color): {before}"
             )
 
 

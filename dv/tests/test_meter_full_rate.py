@@ -12,18 +12,22 @@ from env.clocking import cycle_now, wait_cycles
 CLASSES = tuple(range(1, 16))
 LATENCY = 40
 AFTER_COMMIT = 400
+HOT_RULES = 30
+HOT_SHARE = 0.7
+SWEEP_LIMIT = 40_000
 FRAMES = (64, 1518)
 
 
 def profiles(seed):
-    """Fifteen profiles from slow to fast, a few with red drop."""
+    """Fifteen profiles, a few with red drop, slow enough that the hot rules
+    see every color."""
     rng = random.Random(seed)
     sets = {}
     for number in CLASSES:
-        commit = rng.uniform(0.5, 60)
-        peak = min(commit * rng.uniform(1.2, 2.5), 127)
+        commit = rng.uniform(0.5, 8)
+        peak = commit * rng.uniform(1.5, 3)
         sets[number] = Profile(
-            rate(peak), rate(commit), rng.randint(1600, 40_000), rng.randint(1600, 20_000), number % 4 == 0
+            rate(peak), rate(commit), rng.randint(3000, 12_000), rng.randint(1600, 6000), number % 4 == 0
         )
     return sets
 
@@ -33,7 +37,8 @@ class MeterFullRate(MeterTest):
     """Every key metered at the full admission rate: mixed IPv4 and IPv6 keys on
     rules of all fifteen classes, in every lane of seven beats in every eight
     cycles, while a tree image with other classes for the same rules is written
-    through the image port and committed, and the meter sweep runs. No beat is
+    through the image port and committed, and the meter sweep runs in the cycles
+    that keys leave free until one of its passes ends. No beat is
     refused a slot, every key gets its result exactly L = 40 cycles after it was
     accepted, and every result is metered and checked against the model. The
     test prints the beats, keys and results of the measured span."""
@@ -48,10 +53,14 @@ class MeterFullRate(MeterTest):
         remap = dict(zip(CLASSES, shuffled))
         rewrite = with_classes(pairs, {rule.rule_id: remap[action.rate_class] for rule, action in pairs})
         ids = [rule.rule_id for rule, _ in pairs]
+        hot = ids[:HOT_RULES]
         rng = self.rng
 
         def make_keys(count):
-            return [self.maker.key(rng.choice(ids), rng.randint(*FRAMES)) for _ in range(count)]
+            return [
+                self.maker.key(rng.choice(hot if rng.random() < HOT_SHARE else ids), rng.randint(*FRAMES))
+                for _ in range(count)
+            ]
 
         passes = await control.read(regs.METER_SWEEP)
         traffic = self.start_traffic(make_keys)
@@ -61,6 +70,11 @@ class MeterFullRate(MeterTest):
         written = cycle_now()
         await self.switch(image)
         await wait_cycles(self.dut, AFTER_COMMIT)
+
+        # the sweep takes the one free cycle in eight, so a pass ends under full load
+        while (await control.read(regs.METER_SWEEP) - passes) % (1 << 32) < 1:
+            assert cycle_now() - start < SWEEP_LIMIT, "no sweep pass ended at full load"
+            await wait_cycles(self.dut, 64)
         end = cycle_now()
         swept = (await control.read(regs.METER_SWEEP) - passes) % (1 << 32)
         await traffic.stop()
@@ -78,6 +92,7 @@ class MeterFullRate(MeterTest):
         span = [accept for accept in scoreboard.accepted if start <= accept.cycle <= end]
         span_keys = sum(len(accept.lanes) for accept in span)
         colors = self.log.colors(start, end + 1)
+        assert all(colors), f"colors in the span {colors}, expected every one"
         print(
             f"meter_full_rate lanes={self.lanes} cycles={end - start} image_cycles={written - start} "
             f"beats={len(span)} keys={span_keys} results={scoreboard.checked} drops={keys - scoreboard.checked} "

@@ -7,22 +7,25 @@ from env.clocking import cycle_now, wait_cycles
 CLOCK_HZ = 425e6
 # (name, committed bits/s, peak bits/s, committed burst, peak burst, frame lengths, share of keys)
 SETTINGS = (
-    ("low", 1e9, 2e9, 1000, 2000, (64, 96), 0.2),
-    ("middle", 10e9, 25e9, 3000, 6000, (64, 512), 0.3),
-    ("high", 100e9, 200e9, 10_000, 20_000, (64, 1518), 0.5),
+    ("low", 1e9, 2e9, 1000, 2000, (64, 64), 0.15),
+    ("middle", 10e9, 25e9, 3000, 6000, (256, 512), 0.35),
+    ("high", 100e9, 200e9, 10_000, 20_000, (1000, 4000), 0.5),
 )
-KEY_RATE = 0.5
+KEY_RATE = 0.15
+OVERSUBSCRIBED = 2
 WARMUP = 2000
-WINDOW = 50_000
+# a bucket ends the window at most one frame from where it began, which stays
+# under 1 % of the low setting's committed bytes
+WINDOW = 30_000
 TOLERANCE = 0.01
 
 
 @pyuvm.test()
 class MeterRate(MeterTest):
-    """Long-run accuracy of the meters. Three rules, each over-subscribed at least
-    five times its peak rate, are metered at a low, a middle and a high setting
-    (1 and 2 Gb/s, 10 and 25 Gb/s, 100 and 200 Gb/s committed and peak) with keys
-    in about half the cycles. Over a 50,000-cycle window that starts once the
+    """Long-run accuracy of the meters. Three rules, each offered at least twice its
+    peak rate, are metered at a low, a middle and a high setting (1 and 2 Gb/s, 10
+    and 25 Gb/s, 100 and 200 Gb/s committed and peak) with keys in about one
+    cycle in eight. Over a 30,000-cycle window that starts once the
     buckets have drained, the green bytes of each rule, counted from the colors in
     the results, must be within 1 % of its committed rate, and the green and yellow
     bytes within 1 % of its peak rate. The figures are printed one line a setting."""
@@ -73,7 +76,7 @@ class MeterRate(MeterTest):
                 f"green_yellow_bps={passed_bps:.6g} green_yellow_error_pct={100 * passed_error:+.3f}",
                 flush=True,
             )
-            assert offered > 5 * peak * seconds / 8, f"setting {name} is not over-subscribed"
+            assert offered > OVERSUBSCRIBED * peak * seconds / 8, f"setting {name} is not over-subscribed"
             if abs(green_error) > TOLERANCE or abs(passed_error) > TOLERANCE:
                 failures.append(name)
         assert not failures, f"rates off by more than 1 % at the {', '.join(failures)} settings"

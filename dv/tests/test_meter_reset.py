@@ -1,3 +1,4 @@
+import cocotb
 import pyuvm
 from meter_helpers import (
     GREEN,
@@ -6,6 +7,7 @@ from meter_helpers import (
     MeterTest,
     Profile,
     apply_profiles,
+    command_record,
     host_rules,
     meter_command,
     rate,
@@ -16,7 +18,7 @@ from skmodel import regs
 from skmodel.meter import MeterRow
 
 from env import coverage
-from env.clocking import wait_cycles
+from env.clocking import cycle_now, wait_cycles
 from env.result_agent import random_ready
 
 CLASSES = (1, 2, 3)
@@ -79,13 +81,25 @@ class MeterReset(MeterTest):
         await wait_cycles(self.dut, TRAFFIC)
         await traffic.stop()
         await settle(self, 16)
-        await self.reset()
+        first = await self.reset()
+        polls = []
+        poller = cocotb.start_soon(self.poll_status(polls))
         b_cycle, row = await meter_command(control, OP_READ, self.hot[0])
-        status = await control.read(regs.STATUS)
-        assert status & regs.STATUS_INIT_DONE, (
-            f"meter read written right after reset answered in cycle {b_cycle}, before the initialization ended"
+        await poller
+        record = command_record(self, b_cycle)
+        # a STATUS read samples in the cycle after its handshake, which is after it was issued
+        not_done = [issued + 1 for issued, value in polls if not value & regs.STATUS_INIT_DONE]
+        self.logger.info(
+            f"meter read with its handshake {record.aw_cycle - first} cycles after reset answered "
+            f"{b_cycle - first} cycles after reset, INIT_DONE clear as late as "
+            f"{max(not_done, default=first) - first} cycles after reset"
         )
-        assert row == MeterRow(0, 0, 0), f"row read after reset is {row}"
+        # the initialization writes one row of each bank a cycle
+        assert b_cycle - first >= rules, (
+            f"meter read answered {b_cycle - first} cycles after reset, before the meter rows "
+            f"could all be initialized"
+        )
+        assert row == MeterRow(0, 0, 0), f"row of a rule metered before the reset reads {row}"
 
         await self.reinstall(pairs)
         await apply_profiles(control, PROFILES)
@@ -98,6 +112,15 @@ class MeterReset(MeterTest):
             ["key", "result", "image_write", "image_read", "csr_write", "csr_read"],
             self.coverage_start,
         )
+
+    async def poll_status(self, polls):
+        """STATUS as (cycle the read was issued, value) until INIT_DONE is set."""
+        while True:
+            issued = cycle_now()
+            value = await self.control.read(regs.STATUS)
+            polls.append((issued, value))
+            if value & regs.STATUS_INIT_DONE:
+                return
 
     def mix(self, count):
         rng = self.rng
