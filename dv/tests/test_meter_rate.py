@@ -7,13 +7,14 @@ from env.clocking import cycle_now, wait_cycles
 CLOCK_HZ = 425e6
 # (name, committed bits/s, peak bits/s, committed burst, peak burst, frame lengths, share of keys)
 SETTINGS = (
-    ("low", 1e9, 2e9, 1000, 2000, (64, 64), 0.15),
+    ("low", 1e9, 2e9, 300, 600, (64, 64), 0.15),
     ("middle", 10e9, 25e9, 3000, 6000, (256, 512), 0.35),
     ("high", 100e9, 200e9, 10_000, 20_000, (1000, 4000), 0.5),
 )
 KEY_RATE = 0.15
 OVERSUBSCRIBED = 2
-WARMUP = 2000
+# every bucket of the three settings is empty well within this
+WARMUP = 1500
 # a bucket ends the window at most one frame from where it began, which stays
 # under 1 % of the low setting's committed bytes
 WINDOW = 30_000
