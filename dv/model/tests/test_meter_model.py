@@ -406,3 +406,17 @@ def test_speed_of_metered_beats():
         model.beat(START + index, lanes)
     assert time.monotonic() - start < 10
     assert sum(model.color_counts().values()) == 20_000
+
+
+def test_sweep_seen_rewriting_a_faulty_row():
+    model = metered_model()
+    stage(model, peak=(0, 1000), commit=(0, 1000))
+    model.meter_apply(APPLIED)
+    place = inject(model, START, 7, (3, 4), row=MeterRow(3, 900, 900))
+    with pytest.raises(ModelError):
+        model.meter_sweep_rewrote(8)
+    model.set_meter_sweep(True, place + 100)
+    model.meter_sweep_rewrote(7, place + 2000)
+    model.set_meter_sweep(False, place + 2001)
+    assert model.meter_row(7) == FULL_ROW
+    assert color(model.result(key(7, 900), place + 2100)) == GREEN
