@@ -411,3 +411,96 @@ shared control state, joined maintenance status and statistics per lane.
        busy until the sweep ends, then zero counters and no lost hit of
        either lane afterwards), and ``top_lanes_stats_after_reset`` at the top
        level, also with hits in both lanes before the reset.
+
+Review of meters
+----------------
+
+The meters were reviewed from the requirements and the plan with its section
+on meters: two-rate three-color meters per rule ID in byte virtual time, one
+meter unit outside the lanes, a four-bank tagged memory with two lanes, and L
+of 40. The budgets that the review recomputed held (L of 40, at most 35 keys
+in flight, 512 tiles a bank, the meter loop at about 2.0 ns, W of at least 28
+bits for a sweep pass of 524,288 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 25
+     - With two lanes, rule x lives in writer 0's rows and lane 0's copy of
+       writer 1's row takes a double-bit error, tag bit included. A lane-0 key
+       fails and rewrites writer 0's rows only, with a tag from the corrupt
+       codeword, so later lane-0 keys fail again until the sweep comes by,
+       while a lane-1 key takes writer 1's stale row and no error.
+     - high
+     - An uncorrectable read queues a repair that writes the full row to all
+       four banks with equal tags. It waits in a repair entry that takes the
+       next cycle with no key, ahead of host commands and the sweep, and is
+       forwarded like an update until it lands.
+     - ``top_meter_banks`` (a double-bit error in each of the four banks, in
+       the data bits and with the tag bit, the first key in the lane that
+       reads the bad bank and keys in both lanes at every distance from 1 to
+       8 cycles after it: one failed result, one ``UE_LOG`` entry, no failure
+       after the repair, every color against the model).
+   * - 26
+     - A commit moves rule x from class 3 to class 5. The sweep reads x's old
+       class-3 row while a class-5 key is in flight, takes clock V3, and then
+       applies the lag test to the class-5 row that forwarding supplies,
+       writing a finish value that leads V5 by up to half the modulus. A host
+       reset behind such a key goes wrong the same way.
+     - high
+     - Reset, re-base and the rewrite after an uncorrectable read write class
+       0 with finish values 0, which every class reads as full, so no write
+       without a key needs a clock. The lag test uses the class of the row
+       read from memory, and a sweep step whose row forwarding replaces
+       writes nothing.
+     - ``top_meter_class_change`` (reset commands aimed at 1 to 6 cycles after
+       the first key of the new class, and the first new-class key placed at
+       25 offsets around the sweep's read of a lagging old-class row, each
+       followed by a key whose color shows the row left behind),
+       ``top_meter_commands`` (re-base after two sweep passes at the edges of
+       the lag test).
+   * - 27
+     - Both keys of a beat hit rule x and lane 1's copy of x's action word is
+       uncorrectable. Lane 1 fails and writes nothing, and lane 0's green
+       update is dropped as well because the rule IDs matched, on every such
+       beat.
+     - medium
+     - The lanes are paired on their metered bits. With both metered, lane 1
+       writes the state after both updates, and with one metered, that lane
+       writes its own.
+     - ``top_meter_action_fail`` (lane 1's copy of the action word
+       uncorrectable, then lane 0's, with both lanes on the rule and either
+       lane alone, on a profile whose clocks stand still so that a lost update
+       shows in the later colors).
+   * - 28
+     - Leaving out the max of the pass test passes a 9,018-byte frame at a
+       burst of 1,518 on a row lagging by 100,000. Requiring both (n <= B)
+       and (T <= V + B - n) fails a full 16 MiB bucket once lag and burst
+       together pass half the modulus.
+     - medium
+     - The pass test is (n <= B) when T <= V and (T <= V + B - n) otherwise,
+       each modulo 2^W.
+     - ``top_meter_pass_test`` (frames longer than the burst on lagging and
+       leading rows, frames of 0 and of exactly the tokens left, and a 16 MiB
+       burst on rows lagging by 2^30, by the largest lag before the sweep
+       rewrites a row, and by up to half the modulus, set by meter write
+       commands).
+   * - 29
+     - With one lane, key k on x reads a double-bit error and keys k + 1 to
+       k + 4 read the same row before k's rewrite lands. One reading of the
+       plan never rewrites the row, another fails and logs all five keys.
+     - medium
+     - A row taken from forwarding replaces the read, whose ECC outcome is
+       then ignored. The rewrite after an uncorrectable read is the one
+       exception to a fail result leaving its meter unchanged, and the error
+       is logged once.
+     - ``top_meter_ecc`` (a double-bit error met by a key and a second key 1
+       to 6 cycles later, and by keys at all those distances: one failed
+       result and one ``UE_LOG`` entry each time and the later keys metered on
+       a full row, and a double-bit error found by the sweep).

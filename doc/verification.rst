@@ -812,7 +812,10 @@ exactly the tokens it chooses.
        and beats follow at every distance from 1 to 8 cycles with keys in both
        lanes and in either lane alone, then more after the repair. One result
        fails and one ``UE_LOG`` entry names the bank, the reader lane and the
-       row.
+       row. The specification lets the repair fall anywhere in the 16 cycles
+       after the failing key, and so overwrite or keep the updates of the keys
+       before it, so the frames are far below the bursts and every metered key
+       is green whatever the repair overwrote.
    * - ``top_meter_action_fail``
      - Review row 27. Both lanes on one metered rule with lane 1's copy of the
        rule's action word uncorrectable, then, after a commit, lane 0's copy.
