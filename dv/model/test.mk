@@ -1,5 +1,8 @@
 # self-checks of the reference model, the image builder and the rule-set generators
 
+MODEL_METER_TESTS := $(sort $(wildcard $(abspath dv/model/tests)/test_meter*.py))
+MODEL_TESTS := $(filter-out $(MODEL_METER_TESTS),$(sort $(wildcard $(abspath dv/model/tests)/test_*.py)))
+
 TESTS += model-py
 .PHONY: test-model-py
 test-model-py: $(VENV_STAMP)
@@ -7,7 +10,7 @@ test-model-py: $(VENV_STAMP)
 	@echo "run model-py with pytest"
 	@cd $(BUILD)/model-py && PYTHONDONTWRITEBYTECODE=1 timeout $(TEST_TIMEOUT) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=results.xml \
-	  --ignore-glob='*/test_meter*' $(abspath dv/model/tests) > sim.log 2>&1; echo $$? > sim.rc
+	  $(MODEL_TESTS) > sim.log 2>&1; echo $$? > sim.rc
 	@$(PYTHON) dv/scripts/check_results.py --name model-py --dir $(BUILD)/model-py
 
 # the meter model against hand-worked cases and a plain token bucket
@@ -18,5 +21,5 @@ test-model-meter: $(VENV_STAMP)
 	@echo "run model-meter with pytest"
 	@cd $(BUILD)/model-meter && PYTHONDONTWRITEBYTECODE=1 timeout $(TEST_TIMEOUT) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=results.xml \
-	  $(sort $(wildcard $(abspath dv/model/tests)/test_meter*.py)) > sim.log 2>&1; echo $$? > sim.rc
+	  $(MODEL_METER_TESTS) > sim.log 2>&1; echo $$? > sim.rc
 	@$(PYTHON) dv/scripts/check_results.py --name model-meter --dir $(BUILD)/model-meter
