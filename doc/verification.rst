@@ -740,7 +740,10 @@ plans each beat for the cycle in which it will be accepted, from the phase of
 slot 7 that it measures first, and fills the other cycles with keys on other
 rules or with beats that carry no key. A profile whose rates are 0 keeps its
 clocks at 0, so the rows that a test writes with a meter write command hold
-exactly the tokens it chooses.
+exactly the tokens it chooses. All fourteen passed on the simulator at their
+registered seeds, each in 22 to 200 s of wall-clock time with its build
+(``top_meter_rate`` the longest). None of them has run on Verilator, so their
+line and branch coverage and their Verilator run times are not known.
 
 .. list-table::
    :header-rows: 1
