@@ -1580,12 +1580,12 @@ to ``2^25 - 1`` (32 MiB), so 16 MiB bursts are reached.
 
 A live row stays within half the modulus, so the modulo compares above always
 take the right branch. A bucket leads its clock by at most its burst, below
-2^25. The meter sweep (below) rewrites as full every row that lags either of
-its class's clocks by more than ``2^30``, and it visits every row within
+2^25. The meter sweep (below) moves up to its clock every finish value that
+lags its class's clock by more than ``2^30``, and it visits every row within
 ``16 RULES`` cycles plus one cycle for each repair in between, at any load. At
 the largest rate a clock advances by less than ``2^26`` bytes in ``16 x 32,768``
-cycles, so no row lags by more than ``2^30 + 2^26 + 2^25`` before it is
-rewritten, well below 2^31. A sweep that is disabled (``METER_CONTROL``) for
+cycles, so no finish value lags by more than ``2^30 + 2^26`` before it is
+moved, well below 2^31. A sweep that is disabled (``METER_CONTROL``) for
 more than ``2^30 / 128 = 8,388,608`` cycles can let a lagging row read as
 leading, so the sweep is meant to be disabled only for tests.
 
@@ -1716,12 +1716,14 @@ cycle. A sweep step reads every bank of its row. If an update of the row is in
 flight, it does nothing. Otherwise it writes the row back to every bank with
 equal tags: a corrected bank is counted as above and the corrected row is
 written, an uncorrectable bank is logged with [30] set and the full row is
-written, a row of class k (not 0) that lags either clock of profile k by more
-than ``2^30`` (that is, ``((V - T) mod 2^32)`` above ``2^30`` and below
-``2^31``, with the clock of the step's cycle) is written full, and any other
-row is written unchanged. ``METER_SWEEP`` counts completed passes, each when
-the step of the last row is applied. The sweep never changes a color: a
-row that it writes full was full already, or was corrupt.
+written, and in a row of class k (not 0) each finish value that lags its
+clock of profile k by more than ``2^30`` (that is, ``((V - T) mod 2^32)``
+above ``2^30`` and below ``2^31``, with the clock that a key accepted in the
+step's place would use) is set to that clock, the rest of the row being kept.
+Any other row is written unchanged. ``METER_SWEEP`` counts completed passes,
+each when the step of the last row is applied. The sweep never changes a
+color, because a finish value that it moves was at or behind its clock
+already, and a row that it writes full was corrupt.
 
 Error reports of the meter banks enter the arbitration of `ECC errors and
 scrubbing`_ like those of any other memory, by memory ID, and a report lost
