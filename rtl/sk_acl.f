@@ -20,6 +20,7 @@ sk_root.sv
 sk_keyline.sv
 sk_rule_match.sv
 sk_tree_mem.sv
+sk_tree_level.sv
 sk_cut_index.sv
 sk_cut.sv
 sk_split.sv

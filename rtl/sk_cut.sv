@@ -56,86 +56,55 @@ module sk_cut
   endfunction
 
   // address stage
-  logic                act;
   logic [ROW_BITS-1:0] row;
 
-  assign act = i_line_address.valid && !i_line_address.bad_key && (i_pointer.level == LEVEL);
   assign row = ROW_BITS'(add_index(i_pointer.address, i_index));
 
-  // read of the next cycle, for the maintenance grant
-  logic act_next;
+  // memory, read and decode stages
+  logic                       decode_read;
+  logic                       decode_fail;
+  logic      [CUT_DATA_W-1:0] decode_word;
+  cut_word_t                  word;
 
-  assign act_next = i_next_lookup && (i_next_level == LEVEL);
-
-  // memory
-  logic [CUT_DATA_W-1:0] rdata;
-  logic                  uncorrectable;
-
-  sk_tree_mem #(
+  sk_tree_level #(
+      .LEVEL(LEVEL),
       .DEPTH(DEPTH),
       .DATA_W(CUT_DATA_W),
       .MEM_ID(MEM_ID),
       .LANE(LANE),
       .IMAGE_DEPTH(IMAGE_DEPTH)
-  ) u_mem (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .o_init_done        (o_init_done),
-      .i_key_re           (act),
-      .i_key_re_next      (act_next),
-      .i_key_row          (row),
-      .o_key_rdata        (rdata),
-      .o_key_uncorrectable(uncorrectable),
-      .i_mnt_cmd          (i_mnt_cmd),
-      .o_mnt_status       (o_mnt_status),
-      .o_report           (o_report)
+  ) u_level (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_line_address(i_line_address),
+      .i_line_decode (i_line_decode),
+      .i_pointer     (i_pointer),
+      .i_row         (row),
+      .i_next_lookup (i_next_lookup),
+      .i_next_level  (i_next_level),
+      .i_error       (i_error),
+      .o_decode_read (decode_read),
+      .o_decode_fail (decode_fail),
+      .o_decode_word (decode_word),
+      .i_child       (word.pointer),
+      .o_pointer     (o_pointer),
+      .o_next_pointer(o_next_pointer),
+      .o_error       (o_error),
+      .i_mnt_cmd     (i_mnt_cmd),
+      .o_mnt_status  (o_mnt_status),
+      .o_report      (o_report),
+      .o_init_done   (o_init_done)
   );
 
-  // read stage
-  logic                       act_read_r;
-  logic                       error_read_r;
-  pointer_t                   pointer_read_r;
-  logic     [CUT_INDEX_W-1:0] index_read_r;
+  assign word = cut_word_t'(decode_word);
+
+  // index beside the pointer
+  logic [CUT_INDEX_W-1:0] index_read_r;
+  logic [CUT_INDEX_W-1:0] index_decode_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act_read_r   <= 1'b0;
-      error_read_r <= 1'b0;
-    end else begin
-      act_read_r   <= act;
-      error_read_r <= i_error;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pointer_read_r <= i_pointer;
     index_read_r   <= i_index;
-  end
-
-  // decode stage
-  logic                        act_decode_r;
-  logic                        error_decode_r;
-  logic                        uncorrectable_decode_r;
-  cut_word_t                   word_decode_r;
-  pointer_t                    pointer_decode_r;
-  logic      [CUT_INDEX_W-1:0] index_decode_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act_decode_r           <= 1'b0;
-      error_decode_r         <= 1'b0;
-      uncorrectable_decode_r <= 1'b0;
-    end else begin
-      act_decode_r           <= act_read_r;
-      error_decode_r         <= error_read_r;
-      uncorrectable_decode_r <= uncorrectable;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (act_read_r) word_decode_r <= cut_word_t'(rdata);
-    pointer_decode_r <= pointer_read_r;
-    index_decode_r   <= index_read_r;
+    index_decode_r <= index_read_r;
   end
 
   // the index into the next cut level is taken here, from the key two stages on,
@@ -145,89 +114,41 @@ module sk_cut
   sk_cut_index u_next_index (
       .i_src_addr(i_line_decode.key.src_addr),
       .i_dst_addr(i_line_decode.key.dst_addr),
-      .i_param   (word_decode_r.param),
+      .i_param   (word.param),
       .o_index   (next_index)
   );
 
-  // next pointer
-  pointer_t                   pointer_nxt;
-  logic     [CUT_INDEX_W-1:0] index_nxt;
-  logic                       error_nxt;
-  pointer_t                   pointer_r;
-  logic     [CUT_INDEX_W-1:0] index_r;
-  logic                       error_r;
+  // next index
+  logic [CUT_INDEX_W-1:0] index_nxt;
+  logic [CUT_INDEX_W-1:0] index_r;
 
   always_comb begin
-    pointer_nxt = pointer_decode_r;
-    index_nxt   = index_decode_r;
-    error_nxt   = error_decode_r;
-    if (act_decode_r && uncorrectable_decode_r) begin
-      pointer_nxt = '{level: LEVEL_NONE, default: '0};
-      index_nxt   = '0;
-      error_nxt   = 1'b1;
-    end else if (act_decode_r) begin
-      pointer_nxt = word_decode_r.pointer;
-      index_nxt   = next_index;
-    end
+    index_nxt = index_decode_r;
+    if (decode_fail) index_nxt = '0;
+    else if (decode_read) index_nxt = next_index;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) error_r <= 1'b0;
-    else error_r <= error_nxt;
+    index_r <= index_nxt;
   end
 
-  always_ff @(posedge i_clk) begin
-    pointer_r <= pointer_nxt;
-    index_r   <= index_nxt;
-  end
-
-  assign o_pointer = pointer_r;
-  assign o_next_pointer = pointer_nxt;
   assign o_index = index_r;
-  assign o_error = error_r;
 
   if (LEVEL != LEVEL_CUT0 && LEVEL != LEVEL_CUT1) begin : g_level_check
     $error("cut level built for level code %0d", LEVEL);
   end
 
 `ifndef SYNTHESIS
-  a_read_needs_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act |-> i_line_address.valid && !i_line_address.bad_key);
+  // a key at cut level 1 that this level does not read keeps its index
+  logic passes;
 
-  a_same_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act |-> ##2 i_line_decode.valid && !i_line_decode.bad_key);
-
-  a_error_stops_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_error && i_line_address.valid |-> i_pointer.level == LEVEL_NONE);
-
-  a_error_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_error |-> ##3 o_error);
-
-  a_pass_through :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_address.valid && !act && !i_error |-> ##3 !o_error && o_pointer == $past(
-      i_pointer, 3
-  ));
+  assign passes = i_line_address.valid && !i_error && i_pointer.level == LEVEL_CUT1 &&
+      (i_line_address.bad_key || LEVEL != LEVEL_CUT1);
 
   a_index_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_address.valid && !act && !i_error && i_pointer.level == LEVEL_CUT1 |->
-      ##3 o_index == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) passes |-> ##3 o_index == $past(
       i_index, 3
   ));
-
-  a_uncorrectable_ends_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_decode_r && uncorrectable_decode_r |=> o_error && o_pointer.level == LEVEL_NONE);
-
-  a_next_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_next |=> act);
-
-  a_report_on_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> act_decode_r);
 `endif
 
 endmodule

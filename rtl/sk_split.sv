@@ -29,92 +29,55 @@ module sk_split
 
   localparam int ROW_BITS = $clog2(DEPTH);
 
-  // address stage
-  logic                act;
-  logic [ROW_BITS-1:0] row;
+  // memory, read and decode stages
+  logic        [SPLIT_DATA_W-1:0] decode_word;
+  split_node_t                    node;
+  logic        [             1:0] child;
 
-  assign act = i_line_address.valid && !i_line_address.bad_key && (i_pointer.level == LEVEL);
-  assign row = i_pointer.address[ROW_BITS-1:0];
+  // a split level carries no index beside its pointer
+  // verilator lint_off UNUSEDSIGNAL
+  logic                           decode_read;
+  logic                           decode_fail;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // read of the next cycle, for the maintenance grant
-  logic act_next;
-
-  assign act_next = i_next_lookup && (i_next_level == LEVEL);
-
-  // memory
-  logic [SPLIT_DATA_W-1:0] rdata;
-  logic                    uncorrectable;
-
-  sk_tree_mem #(
+  sk_tree_level #(
+      .LEVEL(LEVEL),
       .DEPTH(DEPTH),
       .DATA_W(SPLIT_DATA_W),
       .MEM_ID(MEM_ID),
       .LANE(LANE),
       .IMAGE_DEPTH(IMAGE_DEPTH)
-  ) u_mem (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .o_init_done        (o_init_done),
-      .i_key_re           (act),
-      .i_key_re_next      (act_next),
-      .i_key_row          (row),
-      .o_key_rdata        (rdata),
-      .o_key_uncorrectable(uncorrectable),
-      .i_mnt_cmd          (i_mnt_cmd),
-      .o_mnt_status       (o_mnt_status),
-      .o_report           (o_report)
+  ) u_level (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_line_address(i_line_address),
+      .i_line_decode (i_line_decode),
+      .i_pointer     (i_pointer),
+      .i_row         (i_pointer.address[ROW_BITS-1:0]),
+      .i_next_lookup (i_next_lookup),
+      .i_next_level  (i_next_level),
+      .i_error       (i_error),
+      .o_decode_read (decode_read),
+      .o_decode_fail (decode_fail),
+      .o_decode_word (decode_word),
+      .i_child       (node.child[child]),
+      .o_pointer     (o_pointer),
+      .o_next_pointer(o_next_pointer),
+      .o_error       (o_error),
+      .i_mnt_cmd     (i_mnt_cmd),
+      .o_mnt_status  (o_mnt_status),
+      .o_report      (o_report),
+      .o_init_done   (o_init_done)
   );
 
-  // read stage
-  logic     act_read_r;
-  logic     error_read_r;
-  pointer_t pointer_read_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act_read_r   <= 1'b0;
-      error_read_r <= 1'b0;
-    end else begin
-      act_read_r   <= act;
-      error_read_r <= i_error;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pointer_read_r <= i_pointer;
-  end
-
-  // decode stage
-  logic        act_decode_r;
-  logic        error_decode_r;
-  logic        uncorrectable_decode_r;
-  split_node_t node_decode_r;
-  pointer_t    pointer_decode_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      act_decode_r           <= 1'b0;
-      error_decode_r         <= 1'b0;
-      uncorrectable_decode_r <= 1'b0;
-    end else begin
-      act_decode_r           <= act_read_r;
-      error_decode_r         <= error_read_r;
-      uncorrectable_decode_r <= uncorrectable;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (act_read_r) node_decode_r <= split_node_t'(rdata);
-    pointer_decode_r <= pointer_read_r;
-  end
+  assign node = split_node_t'(decode_word);
 
   // field compare
   logic [ADDR_W-1:0] value;
   logic [       2:0] below;
-  logic [       1:0] child;
 
   always_comb begin
-    case (node_decode_r.field)
+    case (node.field)
       FIELD_SRC_ADDR: value = i_line_decode.key.src_addr;
       FIELD_DST_ADDR: value = i_line_decode.key.dst_addr;
       FIELD_SRC_PORT: value = ADDR_W'(i_line_decode.key.src_port);
@@ -125,7 +88,7 @@ module sk_split
   end
 
   for (genvar edge_index = 0; edge_index < 3; edge_index++) begin : g_compare
-    assign below[edge_index] = value <= node_decode_r.threshold[edge_index];
+    assign below[edge_index] = value <= node.threshold[edge_index];
   end
 
   // thresholds need not ascend, so the first edge at or above the value wins
@@ -136,71 +99,8 @@ module sk_split
     else child = 2'd3;
   end
 
-  // next pointer
-  pointer_t pointer_nxt;
-  logic     error_nxt;
-  pointer_t pointer_r;
-  logic     error_r;
-
-  always_comb begin
-    pointer_nxt = pointer_decode_r;
-    error_nxt   = error_decode_r;
-    if (act_decode_r && uncorrectable_decode_r) begin
-      pointer_nxt = '{level: LEVEL_NONE, default: '0};
-      error_nxt   = 1'b1;
-    end else if (act_decode_r) begin
-      pointer_nxt = node_decode_r.child[child];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) error_r <= 1'b0;
-    else error_r <= error_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    pointer_r <= pointer_nxt;
-  end
-
-  assign o_pointer = pointer_r;
-  assign o_next_pointer = pointer_nxt;
-  assign o_error = error_r;
-
   if (LEVEL < LEVEL_SPLIT0 || LEVEL > LEVEL_SPLIT5) begin : g_level_check
     $error("split level built for level code %0d", LEVEL);
   end
-
-`ifndef SYNTHESIS
-  a_read_needs_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act |-> i_line_address.valid && !i_line_address.bad_key);
-
-  a_same_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act |-> ##2 i_line_decode.valid && !i_line_decode.bad_key);
-
-  a_error_stops_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_error && i_line_address.valid |-> i_pointer.level == LEVEL_NONE);
-
-  a_error_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_error |-> ##3 o_error);
-
-  a_pass_through :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_address.valid && !act && !i_error |-> ##3 !o_error && o_pointer == $past(
-      i_pointer, 3
-  ));
-
-  a_uncorrectable_ends_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_decode_r && uncorrectable_decode_r |=> o_error && o_pointer.level == LEVEL_NONE);
-
-  a_next_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_next |=> act);
-
-  a_report_on_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> act_decode_r);
-`endif
 
 endmodule
