@@ -6,6 +6,7 @@ sk_fifo.sv
 // memories
 sk_ram_macro_1rw.sv
 sk_ram_macro_1r1w.sv
+sk_ram_mux.sv
 sk_ram_1rw.sv
 sk_ram_1r1w.sv
 sk_secded_enc.sv

@@ -65,30 +65,23 @@ module sk_ram_1rw #(
       end
     end
 
-    // read mux on a registered one-hot row select, so no decode sits behind the macros
-    if (TILE_ROWS > 1) begin : g_mux
-      logic [TILE_ROWS-1:0] row_read;
-      logic [TILE_ROWS-1:0] row_read_r;
+    // tile row read in this cycle
+    logic [TILE_ROWS-1:0] row_read;
 
-      for (genvar row = 0; row < TILE_ROWS; row++) begin : g_read
-        assign row_read[row] = i_enable[row*ROW_GROUPS] && !i_we[row*ROW_GROUPS];
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (|row_read) row_read_r <= row_read;
-      end
-
-      always_comb begin
-        logic [ROW_BITS-1:0] rdata_wide;
-        rdata_wide = '0;
-        for (int row = 0; row < TILE_ROWS; row++) begin
-          rdata_wide |= row_rdata[row] & {ROW_BITS{row_read_r[row]}};
-        end
-        o_rdata = rdata_wide[WIDTH-1:0];
-      end
-    end else begin : g_no_mux
-      assign o_rdata = row_rdata[0][WIDTH-1:0];
+    for (genvar row = 0; row < TILE_ROWS; row++) begin : g_read
+      assign row_read[row] = i_enable[row*ROW_GROUPS] && !i_we[row*ROW_GROUPS];
     end
+
+    sk_ram_mux #(
+        .TILE_ROWS(TILE_ROWS),
+        .ROW_BITS (ROW_BITS),
+        .WIDTH    (WIDTH)
+    ) u_mux (
+        .i_clk      (i_clk),
+        .i_row_read (row_read),
+        .i_row_rdata(row_rdata),
+        .o_rdata    (o_rdata)
+    );
 
     if (TILE_DEPTH != (1 << TILE_ADDR_W)) begin : g_tile_check
       $error("tile of %0d rows for a %0d-bit tile address", TILE_DEPTH, TILE_ADDR_W);

@@ -32,16 +32,17 @@ lanes2: abc bmc3
 lanes2_cover: smtbmc yices
 
 [script]
-narrow: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
-full: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G PACKET_W=32 -G BYTE_W=40 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
-cover: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
-lanes2: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G LANES=2 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
-lanes2_cover: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G LANES=2 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
+narrow: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
+full: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G PACKET_W=32 -G BYTE_W=40 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
+cover: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
+lanes2: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G LANES=2 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
+lanes2_cover: read_slang -D SYNTHESIS -D FORMAL --top sk_stats_fv -G RULES=4 -G LANES=2 -G PACKET_W=3 -G BYTE_W=5 sk_pkg.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_stats.sv sk_stats_fv.sv
 prep -top sk_stats_fv
 
 [files]
 ../../rtl/sk_pkg.sv
 ../../rtl/sk_ram_macro_1r1w.sv
+../../rtl/sk_ram_mux.sv
 ../../rtl/sk_ram_1r1w.sv
 ../../rtl/sk_stats.sv
 sk_stats_fv.sv

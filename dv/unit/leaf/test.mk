@@ -1,4 +1,4 @@
-LEAF_UNIT_FILES := rtl/sk_pkg.sv rtl/sk_ram_macro_1rw.sv rtl/sk_ram_1rw.sv rtl/sk_macros.f \
+LEAF_UNIT_FILES := rtl/sk_pkg.sv rtl/sk_ram_macro_1rw.sv rtl/sk_ram_mux.sv rtl/sk_ram_1rw.sv rtl/sk_macros.f \
 	rtl/sk_secded_enc.sv rtl/sk_secded_dec.sv rtl/sk_ecc_mem.sv rtl/sk_tree_mem.sv \
 	rtl/sk_rule_match.sv rtl/sk_leaf_best.sv rtl/sk_leaf.sv dv/unit/leaf/sk_leaf_tb.sv
 

@@ -1,5 +1,5 @@
 MNT_FILES := rtl/sk_pkg.sv rtl/sk_secded_enc.sv rtl/sk_secded_dec.sv rtl/sk_ram_macro_1rw.sv \
-	rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_1rw.sv rtl/sk_ram_1r1w.sv rtl/sk_macros.f rtl/sk_ecc_mem.sv \
+	rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_mux.sv rtl/sk_ram_1rw.sv rtl/sk_ram_1r1w.sv rtl/sk_macros.f rtl/sk_ecc_mem.sv \
 	rtl/sk_mnt_join.sv rtl/sk_mnt_head.sv dv/unit/mnt/sk_mnt_tb.sv
 
 # the head with real slots on one pipeline of 4-slot leaves, and on two pipelines of 8-slot

@@ -1,4 +1,4 @@
-RAM_FILES := rtl/sk_pkg.sv rtl/sk_ram_macro_1rw.sv rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_1rw.sv rtl/sk_ram_1r1w.sv \
+RAM_FILES := rtl/sk_pkg.sv rtl/sk_ram_macro_1rw.sv rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_mux.sv rtl/sk_ram_1rw.sv rtl/sk_ram_1r1w.sv \
 	rtl/sk_macros.f
 ECC_MEM_FILES := rtl/sk_secded_enc.sv rtl/sk_secded_dec.sv $(RAM_FILES) rtl/sk_ecc_mem.sv
 

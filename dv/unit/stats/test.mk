@@ -1,5 +1,5 @@
 STATS_COMMA := ,
-STATS_UNIT_FILES := rtl/sk_pkg.sv rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_1r1w.sv rtl/sk_macros.f \
+STATS_UNIT_FILES := rtl/sk_pkg.sv rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_mux.sv rtl/sk_ram_1r1w.sv rtl/sk_macros.f \
 	rtl/sk_stats.sv dv/unit/stats/sk_stats_tb.sv
 
 define stats_test
