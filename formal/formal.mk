@@ -54,7 +54,7 @@ $(foreach sby,$(FORMAL_SBY),$(eval $(call formal_job,$(basename $(notdir $(sby))
 $(eval $(call cocotb_test,reclaim_random))
 reclaim_random_TOP := sk_reclaim_fv
 reclaim_random_MODULE := test_reclaim
-reclaim_random_FILES := rtl/sk_pkg.sv rtl/sk_root.sv rtl/sk_keyline.sv rtl/sk_region_table.sv \
+reclaim_random_FILES := rtl/sk_pkg.sv rtl/sk_desc_bank.sv rtl/sk_root.sv rtl/sk_keyline.sv rtl/sk_region_table.sv \
 	rtl/sk_commit.sv formal/reclaim/sk_reclaim_fv.sv
 reclaim_random_PARAMS := PROFILES=2 REGIONS=3
 reclaim_random_PYPATH := formal formal/reclaim

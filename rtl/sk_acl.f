@@ -17,6 +17,7 @@ sk_mnt_stage.sv
 // lookup
 sk_ingress.sv
 sk_normalize.sv
+sk_desc_bank.sv
 sk_root.sv
 sk_keyline.sv
 sk_rule_match.sv

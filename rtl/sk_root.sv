@@ -35,7 +35,6 @@ module sk_root
     output logic                [   EPOCH_W-1:0] o_root_epoch
 );
 
-  localparam int BANKS = 2;
   localparam int PROFILE_INDEX_W = (PROFILES > 1) ? $clog2(PROFILES) : 1;
   localparam int LAST_TREE = TREES - 1;
 
@@ -43,11 +42,6 @@ module sk_root
     $error("LANES must be 1 or 2");
   end
 
-  descriptor_t desc_r[PROFILES][TREES][BANKS];
-  logic [BANKS-1:0] desc_valid_r[PROFILES][TREES];
-  logic [TREES-1:0] arch_select_r[PROFILES];
-  logic [TREES-1:0] root_select_r[PROFILES];
-  logic [TREES-1:0] armed_r[PROFILES];
   action_t default_staged_r[PROFILES];
   action_t default_current_r[PROFILES];
   action_t fail_arch_r;
@@ -55,12 +49,7 @@ module sk_root
   logic fail_apply_r;
   logic [EPOCH_W-1:0] root_epoch_r;
 
-  // route tables and the per-profile route state
-  descriptor_t route_desc_r[ROUTE_TABLES][BANKS];
-  logic [BANKS-1:0] route_valid_r[ROUTE_TABLES];
-  logic [ROUTE_TABLES-1:0] route_arch_select_r;
-  logic [ROUTE_TABLES-1:0] route_root_select_r;
-  logic [ROUTE_TABLES-1:0] route_armed_r;
+  // per-profile route state
   route_select_t route_staged_r[PROFILES];
   route_select_t route_current_r[PROFILES];
   logic [ROUTE_TABLES-1:0] ipv4_tables_r[PROFILES];
@@ -116,49 +105,41 @@ module sk_root
     end
   end
 
-  // descriptor banks, written only in the shadow bank
-  always_ff @(posedge i_clk) begin
+  // descriptor banks of the trees, one entry for each profile and tree
+  localparam int TREE_ENTRIES = PROFILES * TREES;
+
+  logic [TREE_ENTRIES-1:0] tree_write;
+  logic [TREE_ENTRIES-1:0] tree_point;
+  logic [TREE_ENTRIES-1:0] tree_apply;
+  logic [TREE_ENTRIES-1:0] tree_arch_select;
+  logic [TREE_ENTRIES-1:0] tree_root_select;
+  desc_state_t tree_state[TREE_ENTRIES];
+  descriptor_t tree_visible[TREE_ENTRIES];
+
+  always_comb begin
     for (int profile = 0; profile < PROFILES; profile++) begin
       for (int tree = 0; tree < TREES; tree++) begin
-        for (int bank = 0; bank < BANKS; bank++) begin
-          if (desc_write_hit[profile][tree] && 32'(!arch_select_r[profile][tree]) == bank) begin
-            desc_r[profile][tree][bank] <= i_desc_write.descriptor;
-          end
-        end
+        tree_write[profile*TREES+tree] = desc_write_hit[profile][tree];
+        tree_point[profile*TREES+tree] = point_hit[profile][tree];
+        tree_apply[profile*TREES+tree] = apply_hit[profile][tree];
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int profile = 0; profile < PROFILES; profile++) begin
-      for (int tree = 0; tree < TREES; tree++) begin
-        for (int bank = 0; bank < BANKS; bank++) begin
-          if (!i_rst_n) begin
-            desc_valid_r[profile][tree][bank] <= 1'b0;
-          end else if (desc_write_hit[profile][tree] &&
-                       32'(!arch_select_r[profile][tree]) == bank) begin
-            desc_valid_r[profile][tree][bank] <= i_desc_write.descriptor.valid;
-          end
-        end
-      end
-    end
-  end
-
-  // select and armed bits
-  always_ff @(posedge i_clk) begin
-    for (int profile = 0; profile < PROFILES; profile++) begin
-      if (!i_rst_n) begin
-        arch_select_r[profile] <= '0;
-        root_select_r[profile] <= '0;
-        armed_r[profile] <= '0;
-      end else begin
-        arch_select_r[profile] <= arch_select_r[profile] ^ point_hit[profile];
-        root_select_r[profile] <= (root_select_r[profile] & ~apply_hit[profile]) |
-            (arch_select_r[profile] & apply_hit[profile]);
-        armed_r[profile] <= (armed_r[profile] | desc_write_hit[profile]) & ~point_hit[profile];
-      end
-    end
-  end
+  sk_desc_bank #(
+      .ENTRIES(TREE_ENTRIES)
+  ) u_tree_bank (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write      (tree_write),
+      .i_descriptor (i_desc_write.descriptor),
+      .i_point      (tree_point),
+      .i_apply      (tree_apply),
+      .o_arch_select(tree_arch_select),
+      .o_root_select(tree_root_select),
+      .o_state      (tree_state),
+      .o_visible    (tree_visible)
+  );
 
   // default actions
   always_ff @(posedge i_clk) begin
@@ -203,42 +184,26 @@ module sk_root
 
   assign o_root_epoch = root_epoch_r;
 
-  // route descriptor banks, written only in the shadow bank
-  always_ff @(posedge i_clk) begin
-    for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (route_write_hit[table_index] && 32'(!route_arch_select_r[table_index]) == bank) begin
-          route_desc_r[table_index][bank] <= i_desc_write.descriptor;
-        end
-      end
-    end
-  end
+  // descriptor banks of the route tables
+  logic [ROUTE_TABLES-1:0] route_arch_select;
+  logic [ROUTE_TABLES-1:0] route_root_select;
+  desc_state_t route_state[ROUTE_TABLES];
+  descriptor_t route_visible[ROUTE_TABLES];
 
-  always_ff @(posedge i_clk) begin
-    for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (!i_rst_n) begin
-          route_valid_r[table_index][bank] <= 1'b0;
-        end else if (route_write_hit[table_index] &&
-                     32'(!route_arch_select_r[table_index]) == bank) begin
-          route_valid_r[table_index][bank] <= i_desc_write.descriptor.valid;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      route_arch_select_r <= '0;
-      route_root_select_r <= '0;
-      route_armed_r <= '0;
-    end else begin
-      route_arch_select_r <= route_arch_select_r ^ route_point_hit;
-      route_root_select_r <= (route_root_select_r & ~route_apply_hit) |
-          (route_arch_select_r & route_apply_hit);
-      route_armed_r <= (route_armed_r | route_write_hit) & ~route_point_hit;
-    end
-  end
+  sk_desc_bank #(
+      .ENTRIES(ROUTE_TABLES)
+  ) u_route_bank (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write      (route_write_hit),
+      .i_descriptor (i_desc_write.descriptor),
+      .i_point      (route_point_hit),
+      .i_apply      (route_apply_hit),
+      .o_arch_select(route_arch_select),
+      .o_root_select(route_root_select),
+      .o_state      (route_state),
+      .o_visible    (route_visible)
+  );
 
   // route selects and default next hops, made current by a profile commit
   function automatic logic [ROUTE_TABLES-1:0] table_onehot(logic enable,
@@ -309,15 +274,7 @@ module sk_root
     for (int profile = 0; profile < PROFILES; profile++) begin
       for (int tree = 0; tree < TREES; tree++) begin
         if (32'(i_query.profile) == profile) begin
-          o_query_state[tree].armed = armed_r[profile][tree];
-          o_query_state[tree].shadow_valid =
-              desc_valid_r[profile][tree][!arch_select_r[profile][tree]];
-          o_query_state[tree].shadow_region =
-              desc_r[profile][tree][!arch_select_r[profile][tree]].region;
-          o_query_state[tree].active_valid =
-              desc_valid_r[profile][tree][arch_select_r[profile][tree]];
-          o_query_state[tree].active_region =
-              desc_r[profile][tree][arch_select_r[profile][tree]].region;
+          o_query_state[tree] = tree_state[profile*TREES+tree];
         end
       end
     end
@@ -327,15 +284,7 @@ module sk_root
       o_query_state[LAST_TREE] = '0;
       for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
         if (32'(i_query.route_table) == table_index) begin
-          o_query_state[LAST_TREE].armed = route_armed_r[table_index];
-          o_query_state[LAST_TREE].shadow_valid =
-              route_valid_r[table_index][!route_arch_select_r[table_index]];
-          o_query_state[LAST_TREE].shadow_region =
-              route_desc_r[table_index][!route_arch_select_r[table_index]].region;
-          o_query_state[LAST_TREE].active_valid =
-              route_valid_r[table_index][route_arch_select_r[table_index]];
-          o_query_state[LAST_TREE].active_region =
-              route_desc_r[table_index][route_arch_select_r[table_index]].region;
+          o_query_state[LAST_TREE] = route_state[table_index];
         end
       end
     end
@@ -357,23 +306,12 @@ module sk_root
   always_comb begin
     for (int profile = 0; profile < PROFILES; profile++) begin
       for (int tree = 0; tree < TREES; tree++) begin
-        visible_desc[profile][tree] = desc_r[profile][tree][root_select_r[profile][tree]];
-        visible_desc[profile][tree].valid =
-            desc_valid_r[profile][tree][root_select_r[profile][tree]];
+        visible_desc[profile][tree] = tree_visible[profile*TREES+tree];
       end
     end
   end
 
-  descriptor_t route_visible[ROUTE_TABLES];
   logic [PROFILES-1:0] profile_routes;
-
-  always_comb begin
-    for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
-      route_visible[table_index] = route_desc_r[table_index][route_root_select_r[table_index]];
-      route_visible[table_index].valid =
-          route_valid_r[table_index][route_root_select_r[table_index]];
-    end
-  end
 
   always_comb begin
     for (int profile = 0; profile < PROFILES; profile++) begin
@@ -593,16 +531,22 @@ module sk_root
     end
   end
 
+  // the tree select bits by profile
+  logic [TREES-1:0] arch_select[PROFILES];
+  logic [TREES-1:0] root_select[PROFILES];
+
+  always_comb begin
+    for (int profile = 0; profile < PROFILES; profile++) begin
+      arch_select[profile] = tree_arch_select[profile*TREES+:TREES];
+      root_select[profile] = tree_root_select[profile*TREES+:TREES];
+    end
+  end
+
   // a key sampled in cycle s was accepted in s - 2 and sees every commit point up to it
   for (genvar profile = 0; profile < PROFILES; profile++) begin : g_version_check
     a_sample_version :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        root_select_r[profile] == reference_delayed_r[profile]);
-
-    a_no_write_to_visible_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (desc_write_hit[profile] & ~(arch_select_r[profile] ^ root_select_r[profile])) ==
-        desc_write_hit[profile]);
+        root_select[profile] == reference_delayed_r[profile]);
   end
 
   a_fail_hop_lags :
@@ -653,15 +597,11 @@ module sk_root
   end
 
   a_route_arch_version :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) route_arch_select_r == reference_tables_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) route_arch_select == reference_tables_r);
 
   a_route_sample_version :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      route_root_select_r == reference_tables_delayed_r);
-
-  a_route_no_write_to_visible_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (route_write_hit & ~(route_arch_select_r ^ route_root_select_r)) == route_write_hit);
+      route_root_select == reference_tables_delayed_r);
 
   // each lane's sample again, by plain indexing
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
@@ -681,8 +621,7 @@ module sk_root
         reference_last = '0;
         for (int table_index = 0; table_index < ROUTE_TABLES; table_index++) begin
           if (enable && 32'(table_number) == table_index) begin
-            reference_last = route_desc_r[table_index][route_root_select_r[table_index]];
-            reference_last.valid = route_valid_r[table_index][route_root_select_r[table_index]];
+            reference_last = route_visible[table_index];
           end
         end
       end
@@ -774,8 +713,8 @@ module sk_root
 
   always_comb begin
     for (int profile = 0; profile < PROFILES; profile++) begin
-      arch_packed[profile] = arch_select_r[profile];
-      root_packed[profile] = root_select_r[profile];
+      arch_packed[profile] = arch_select[profile];
+      root_packed[profile] = root_select[profile];
       current_packed[profile] = {
         default_current_r[profile], route_current_r[profile], hop_current_r[profile]
       };

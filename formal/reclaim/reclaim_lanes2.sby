@@ -15,11 +15,12 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_reclaim_fv -G LANES=2 sk_pkg.sv sk_root.sv sk_keyline.sv sk_region_table.sv sk_commit.sv sk_reclaim_fv.sv
+read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_reclaim_fv -G LANES=2 sk_pkg.sv sk_desc_bank.sv sk_root.sv sk_keyline.sv sk_region_table.sv sk_commit.sv sk_reclaim_fv.sv
 prep -top sk_reclaim_fv
 
 [files]
 ../../rtl/sk_pkg.sv
+../../rtl/sk_desc_bank.sv
 ../../rtl/sk_root.sv
 ../../rtl/sk_keyline.sv
 ../../rtl/sk_region_table.sv

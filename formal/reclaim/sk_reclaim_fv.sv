@@ -433,10 +433,14 @@ module sk_reclaim_fv
 
   always_comb begin
     for (int profile = 0; profile < PROFILES; profile++) begin
-      arch_valid[profile] = u_root.desc_valid_r[profile][0][u_root.arch_select_r[profile][0]];
-      arch_region[profile] = u_root.desc_r[profile][0][u_root.arch_select_r[profile][0]].region;
-      shadow_valid[profile] = u_root.desc_valid_r[profile][0][!u_root.arch_select_r[profile][0]];
-      shadow_region[profile] = u_root.desc_r[profile][0][!u_root.arch_select_r[profile][0]].region;
+      arch_valid[profile] = u_root.u_tree_bank.valid_r[profile*TREES][
+          u_root.u_tree_bank.arch_select_r[profile*TREES]];
+      arch_region[profile] = u_root.u_tree_bank.desc_r[profile*TREES][
+          u_root.u_tree_bank.arch_select_r[profile*TREES]].region;
+      shadow_valid[profile] = u_root.u_tree_bank.valid_r[profile*TREES][
+          !u_root.u_tree_bank.arch_select_r[profile*TREES]];
+      shadow_region[profile] = u_root.u_tree_bank.desc_r[profile*TREES][
+          !u_root.u_tree_bank.arch_select_r[profile*TREES]].region;
       point_here[profile] = commit_point.valid && commit_point.tree_mask[0] &&
           commit_point.profile == PROFILE_W'(profile);
       apply_here[profile] = commit_apply.valid && commit_apply.tree_mask[0] &&
@@ -464,8 +468,8 @@ module sk_reclaim_fv
       end
 
       profile_ok[profile] =
-          u_root.root_select_r[profile][0] ==
-          (u_root.arch_select_r[profile][0] ^ apply_here[profile]) &&
+          u_root.u_tree_bank.root_select_r[profile*TREES] ==
+          (u_root.u_tree_bank.arch_select_r[profile*TREES] ^ apply_here[profile]) &&
           (!arch_valid[profile] || arch_range[profile] &&
            (arch_state[profile] == REGION_ACTIVE ||
             arch_state[profile] == REGION_RETIRING && point_here[profile])) &&

@@ -1,6 +1,6 @@
 FRONT_FILES := rtl/sk_pkg.sv rtl/sk_macros.f rtl/sk_ram_macro_1rw.sv rtl/sk_ram_macro_1r1w.sv \
 	rtl/sk_ram_mux.sv rtl/sk_ram_1rw.sv rtl/sk_ram_1r1w.sv rtl/sk_secded_enc.sv rtl/sk_secded_dec.sv \
-	rtl/sk_ecc_mem.sv rtl/sk_mnt_stage.sv rtl/sk_ingress.sv rtl/sk_normalize.sv rtl/sk_root.sv rtl/sk_keyline.sv rtl/sk_merge.sv \
+	rtl/sk_ecc_mem.sv rtl/sk_mnt_stage.sv rtl/sk_ingress.sv rtl/sk_normalize.sv rtl/sk_desc_bank.sv rtl/sk_root.sv rtl/sk_keyline.sv rtl/sk_merge.sv \
 	rtl/sk_resq.sv dv/unit/front/sk_front_tb.sv
 
 # name, parameters
