@@ -27,14 +27,18 @@ Units
    * - ``sk_root``
      - Descriptor banks, select bits, armed bits, default and fail actions,
        route descriptors, route selects, default and fail next hops, root
-       epoch. Samples all of them with the key at stage 2.
+       epoch. Samples all of them with the key at stage 2. The banks of the
+       trees and those of the route tables are two instances of
+       ``sk_desc_bank``.
    * - ``sk_keyline``
      - Key delay line of one lane from stage 3 to stage 37, tapped by every
        tree and the merge of the lane. Reports the oldest epoch in flight.
    * - ``sk_tree``
      - One tree pipeline: two ``sk_cut`` levels, six ``sk_split`` levels and
        ``sk_leaf``, with the maintenance bus registers and the status return
-       of its memories.
+       of its memories. A cut or split level holds its memory, read and
+       decode stages and next pointer in ``sk_tree_level`` and adds its own
+       row address and child select.
    * - ``sk_spill``
      - Spill bank: entries in flops, eight compared per level, shadow and
        active bits, drain tracking.
@@ -69,7 +73,8 @@ Units
      - Join of the status returns of a memory's copies in two lanes into one
        status per memory. Wires with one lane.
    * - ``sk_ram_1rw``, ``sk_ram_1r1w``
-     - RAM wrappers that tile large arrays onto ASAP7 macros.
+     - RAM wrappers that tile large arrays onto ASAP7 macros. Both read a
+       tile row through ``sk_ram_mux``.
 
 Pipeline
 --------
