@@ -41,7 +41,6 @@ module sk_meter
   localparam int CW = secded_cw_width(DATA_W);
   localparam logic [RULE_BITS-1:0] LAST_RULE = RULE_BITS'(RULES - 1);
   localparam meter_row_t FULL_ROW = '0;
-  localparam int SOURCES = LANES + 1;
 
   // what a slot without a key carries
   typedef enum logic [1:0] {
@@ -269,22 +268,17 @@ module sk_meter
     bounds_uncorrectable_r <= memory_uncorrectable;
   end
 
-  // One-hot profile select. A slot without a key selects by the class of the
-  // row it read, for the re-base test.
-  logic [METER_PROFILES-1:0] bounds_select_r[LANES];
+  // profile select, one-hot, at the correct stage
+  logic [METER_PROFILES-1:0] profile_select[LANES];
   logic [METER_W-1:0] peak_clock[LANES];
   logic [METER_W-1:0] commit_clock[LANES];
   logic [METER_BURST_W-1:0] peak_burst[LANES];
   logic [METER_BURST_W-1:0] commit_burst[LANES];
   logic red_drop[LANES];
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane == 0 && correct_op_r != OP_NONE) begin
-        bounds_select_r[lane] <= METER_PROFILES'(1) << memory_row[0].rate_class;
-      end else begin
-        bounds_select_r[lane] <= METER_PROFILES'(1) << i_class[lane].rate_class;
-      end
+      profile_select[lane] = METER_PROFILES'(1) << i_class[lane].rate_class;
     end
   end
 
@@ -298,7 +292,7 @@ module sk_meter
       .o_apply_ready     (o_apply_ready),
       .o_peak_clock      (o_peak_clock),
       .o_commit_clock    (o_commit_clock),
-      .i_select          (bounds_select_r),
+      .i_select          (profile_select),
       .o_peak_clock_sel  (peak_clock),
       .o_commit_clock_sel(commit_clock),
       .o_peak_burst_sel  (peak_burst),
@@ -312,17 +306,13 @@ module sk_meter
     return METER_W'(prefix_add(SUM_MAX_W'(x), SUM_MAX_W'(inverse), 1'b1));
   endfunction
 
-  // re-base test against the clocks of the memory row's class
-  logic lagging;
+  // clocks of the memory row's class for the re-base test, which the loop stage makes
+  logic [METER_W-1:0] loop_lag_peak_clock_r;
+  logic [METER_W-1:0] loop_lag_commit_clock_r;
 
-  always_comb begin
-    logic [METER_W-1:0] peak_lag;
-    logic [METER_W-1:0] commit_lag;
-    peak_lag = subtract(peak_clock[0], bounds_memory_r[0].row.peak_finish);
-    commit_lag = subtract(commit_clock[0], bounds_memory_r[0].row.commit_finish);
-    lagging = (bounds_memory_r[0].row.rate_class != '0) &&
-        ((peak_lag[METER_W-1:METER_W-2] == 2'b01 && peak_lag[METER_W-3:0] != '0) ||
-         (commit_lag[METER_W-1:METER_W-2] == 2'b01 && commit_lag[METER_W-3:0] != '0));
+  always_ff @(posedge i_clk) begin
+    loop_lag_peak_clock_r   <= o_peak_clock[bounds_memory_r[0].row.rate_class];
+    loop_lag_commit_clock_r <= o_commit_clock[bounds_memory_r[0].row.rate_class];
   end
 
   // forwarding from slot a - 2, and the select of slot a - 1 for the loop
@@ -372,6 +362,21 @@ module sk_meter
     end
   end
 
+  // Every command and repair writes every bank with equal tags, and so does a
+  // sweep step whose row is not in flight, also a clean row that it writes
+  // back unchanged. That keeps the sweep's errors and re-base test out of the
+  // forwarding select, and the row and every color are the same as without
+  // the write.
+  logic op_write;
+
+  always_comb begin
+    case (bounds_op_r)
+      OP_SWEEP: op_write = (previous_select[0] == '0) && base_memory[0];
+      OP_COMMAND, OP_REPAIR: op_write = 1'b1;
+      default: op_write = 1'b0;
+    endcase
+  end
+
   // loop stage
   logic [LANES-1:0] loop_metered_r;
   op_e loop_op_r;
@@ -380,61 +385,63 @@ module sk_meter
   logic loop_paired_r;
   state_t loop_base_r[LANES];
   logic loop_base_memory_r[LANES];
-  logic [SOURCES-1:0] loop_pick_r[LANES];
+  state_t loop_feed_r[LANES][LANES];
+  logic loop_use_base_r[LANES];
   logic [BANKS-1:0] loop_corrected_r;
   logic [BANKS-1:0] loop_uncorrectable_r;
-  logic loop_lagging_r;
+  logic loop_op_write_r;
   logic loop_red_drop_r[LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loop_metered_r <= '0;
       loop_op_r <= OP_NONE;
+      loop_op_write_r <= 1'b0;
       loop_paired_r <= 1'b0;
     end else begin
       loop_metered_r <= bounds_metered_r;
       loop_op_r <= bounds_op_r;
+      loop_op_write_r <= op_write;
       loop_paired_r <= paired;
     end
   end
 
+  // Each lane takes its own copy of the rows of slot a - 1, zero unless the
+  // lane takes that row, and of the base, zero unless it takes the base. The
+  // loop then ORs its row together without a select, and the copies are not
+  // joined with the result stage's flops, which drive every other reader.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      loop_pick_r[lane] <= {previous_select[lane], previous_select[lane] == '0};
+      for (int writer = 0; writer < LANES; writer++) begin
+        loop_feed_r[lane][writer] <= previous_select[lane][writer] ? loop_record[writer].state : '0;
+      end
+      loop_base_r[lane] <= (previous_select[lane] == '0) ? base_state[lane] : '0;
+      loop_use_base_r[lane] <= (previous_select[lane] == '0);
     end
     loop_class_r <= bounds_class_r;
     loop_rule_r <= bounds_rule_r;
-    loop_base_r <= base_state;
     loop_base_memory_r <= base_memory;
     loop_corrected_r <= bounds_corrected_r;
     loop_uncorrectable_r <= bounds_uncorrectable_r;
-    loop_lagging_r <= lagging;
     loop_red_drop_r <= red_drop;
   end
 
   // the newest row: the update of slot a - 1, else the base
-  state_t source_state[LANES][SOURCES];
-  meter_row_t source_row[LANES][SOURCES];
   state_t current[LANES];
+  meter_row_t current_row[LANES];
   logic memory_used[LANES];
-  logic base_fail[LANES];
   logic fail[LANES];
   meter_row_t loop_row[LANES];
   color_e loop_color[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      current[lane] = '0;
-      for (int source = 0; source < SOURCES; source++) begin
-        source_state[lane][source] = (source == 0) ? loop_base_r[lane] :
-            result_record_r[source-1].state;
-        source_row[lane][source] = source_state[lane][source].row;
-        if (loop_pick_r[lane][source]) current[lane] |= source_state[lane][source];
-      end
-      memory_used[lane] = loop_pick_r[lane][0] && loop_base_memory_r[lane];
-      base_fail[lane] = loop_metered_r[lane] && loop_base_memory_r[lane] &&
+      current[lane] = loop_base_r[lane];
+      for (int writer = 0; writer < LANES; writer++) current[lane] |= loop_feed_r[lane][writer];
+      current_row[lane] = current[lane].row;
+      memory_used[lane] = loop_use_base_r[lane] && loop_base_memory_r[lane];
+      fail[lane] = loop_metered_r[lane] && memory_used[lane] &&
           (|(loop_uncorrectable_r & reader_banks(lane)));
-      fail[lane] = base_fail[lane] && loop_pick_r[lane][0];
     end
   end
 
@@ -450,42 +457,41 @@ module sk_meter
       .i_commit_burst(commit_burst),
       .i_paired      (loop_paired_r),
       .i_class       (loop_class_r),
-      .i_fail        (base_fail),
-      .i_row         (source_row),
-      .i_pick        (loop_pick_r),
+      .i_fail        (fail),
+      .i_row         (current_row),
       .o_color       (loop_color),
       .o_row         (loop_row)
   );
 
-  // The sweep writes only to correct or re-base a row, and every command and
-  // repair writes. Each writes every bank with equal tags.
-  logic any_corrected;
+  // row of a slot without a key, where a sweep step that writes has the memory row as its base
+  logic lagging;
+
+  always_comb begin
+    logic [METER_W-1:0] peak_lag;
+    logic [METER_W-1:0] commit_lag;
+    peak_lag = subtract(loop_lag_peak_clock_r, loop_base_r[0].row.peak_finish);
+    commit_lag = subtract(loop_lag_commit_clock_r, loop_base_r[0].row.commit_finish);
+    lagging = (loop_base_r[0].row.rate_class != '0) &&
+        ((peak_lag[METER_W-1:METER_W-2] == 2'b01 && peak_lag[METER_W-3:0] != '0) ||
+         (commit_lag[METER_W-1:METER_W-2] == 2'b01 && commit_lag[METER_W-3:0] != '0));
+  end
+
   logic any_uncorrectable;
-  logic op_write;
   meter_row_t op_row;
 
-  assign any_corrected = |loop_corrected_r;
   assign any_uncorrectable = |loop_uncorrectable_r;
 
   always_comb begin
-    op_write = 1'b0;
-    op_row   = current[0].row;
+    op_row = current[0].row;
     case (loop_op_r)
-      OP_SWEEP: begin
-        op_write = memory_used[0] && (any_corrected || any_uncorrectable || loop_lagging_r);
-        if (any_uncorrectable || loop_lagging_r) op_row = FULL_ROW;
-      end
+      OP_SWEEP:  if (any_uncorrectable || lagging) op_row = FULL_ROW;
       OP_COMMAND: begin
-        op_write = 1'b1;
         if (command_op_r == METER_OP_WRITE) op_row = command_row_r;
         else if (command_op_r == METER_OP_RESET) op_row = FULL_ROW;
         else if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
       end
-      OP_REPAIR: begin
-        op_write = 1'b1;
-        if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
-      end
-      default: ;
+      OP_REPAIR: if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
+      default:   ;
     endcase
   end
 
@@ -495,7 +501,7 @@ module sk_meter
     for (int writer = 0; writer < LANES; writer++) begin
       if (loop_op_r != OP_NONE) begin
         loop_record[writer] = '{
-            valid: op_write,
+            valid: loop_op_write_r,
             rule: loop_rule_r[0],
             state: '{tags: '0, row: op_row}
         };
@@ -737,7 +743,7 @@ module sk_meter
 
   a_paired_lane_reads_nothing :
   assert property (disable iff (!i_rst_n) loop_paired_r |-> !memory_used[LANES-1] &&
-      loop_pick_r[LANES-1] == loop_pick_r[0]);
+      loop_use_base_r[LANES-1] == loop_use_base_r[0]);
 
   a_no_update_during_init :
   assert property (disable iff (!i_rst_n) !init_done |-> loop_record[0].valid == 1'b0 &&
@@ -750,8 +756,12 @@ module sk_meter
     a_select_one_hot :
     assert property (disable iff (!i_rst_n) $onehot0(previous_select[lane]));
 
-    a_pick_one_hot :
-    assert property (disable iff (!i_rst_n) $past(i_rst_n) |-> $onehot(loop_pick_r[lane]));
+    // only the row that the lane takes is nonzero
+    a_one_row_taken :
+    assert property (disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (loop_use_base_r[lane] ? (loop_feed_r[lane][0] == '0 &&
+                                    loop_feed_r[lane][LANES-1] == '0) : loop_base_r[lane] == '0));
 
     // the newest row of every update reaches the loop, in key order
     a_forward_current :

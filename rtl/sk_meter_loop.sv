@@ -11,13 +11,11 @@ module sk_meter_loop
     input  logic       [      METER_W-1:0] i_commit_clock[LANES],
     input  logic       [METER_BURST_W-1:0] i_peak_burst  [LANES],
     input  logic       [METER_BURST_W-1:0] i_commit_burst[LANES],
-    // loop stage, with the base row, the rows of slot a - 1 and a one-hot pick
-    // among them, where a paired lane 1 has lane 0's rows and pick
+    // loop stage; a paired lane 1 gets lane 0's row
     input  logic                           i_paired,
     input  logic       [ RATE_CLASS_W-1:0] i_class       [LANES],
     input  logic                           i_fail        [LANES],
-    input  meter_row_t                     i_row         [LANES][LANES+1],
-    input  logic       [          LANES:0] i_pick        [LANES],
+    input  meter_row_t                     i_row         [LANES],
     output color_e                         o_color       [LANES],
     output meter_row_t                     o_row         [LANES]
 );
@@ -25,7 +23,6 @@ module sk_meter_loop
   localparam int BUCKETS = 2;
   localparam int PEAK = 0;
   localparam int COMMIT = 1;
-  localparam int SOURCES = LANES + 1;
 
   typedef logic [METER_W-1:0] value_t;
 
@@ -86,20 +83,67 @@ module sk_meter_loop
     end
   end
 
+  // loop stage, lane 0
+  logic match0;
+  logic path0[BUCKETS];
+  logic pass0[BUCKETS];
+  logic update0[BUCKETS];
+  value_t start0[BUCKETS];
+  value_t next0[BUCKETS];
+  value_t out0[BUCKETS];
+  value_t finish0[BUCKETS];
+
+  assign finish0[PEAK]   = i_row[0].peak_finish;
+  assign finish0[COMMIT] = i_row[0].commit_finish;
+  assign match0          = (i_row[0].rate_class == i_class[0]);
+
+  // the adders that follow the row are all in parallel
+  always_comb begin
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      path0[bucket] = !match0 || not_after(finish0[bucket], clock_r[0][bucket]);
+      pass0[bucket] = path0[bucket] ? fits_r[0][bucket] :
+          not_after(finish0[bucket], limit_r[0][bucket]);
+      next0[bucket] = path0[bucket] ? plus_r[0][bucket] : add(finish0[bucket], length_r[0], 1'b0);
+      start0[bucket] = match0 ? finish0[bucket] : clock_r[0][bucket];
+    end
+    update0[PEAK]   = pass0[PEAK];
+    update0[COMMIT] = pass0[PEAK] && pass0[COMMIT];
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      out0[bucket] = update0[bucket] ? next0[bucket] : start0[bucket];
+    end
+  end
+
   function automatic color_e color_of(logic peak_pass, logic commit_pass);
     if (!peak_pass) return COLOR_RED;
     if (!commit_pass) return COLOR_YELLOW;
     return COLOR_GREEN;
   endfunction
 
-  // lane 1 after lane 0: V - n0, V + n0 + n1, V + B - n0 - n1, n0 + n1 <= B
-  value_t pair_clock_r[BUCKETS];
-  value_t pair_plus_r[BUCKETS];
-  value_t pair_limit_r[BUCKETS];
-  logic pair_fits_r[BUCKETS];
-  value_t pair_length_r;
+  assign o_color[0] = color_of(pass0[PEAK], pass0[COMMIT]);
 
-  if (LANES > 1) begin : g_pair
+  always_comb begin
+    o_row[0] = '0;
+    if (!i_fail[0]) begin
+      o_row[0].rate_class    = i_class[0];
+      o_row[0].peak_finish   = out0[PEAK];
+      o_row[0].commit_finish = out0[COMMIT];
+    end
+  end
+
+  if (LANES == 1) begin : g_one
+
+    logic unused_pair;
+    assign unused_pair = i_paired ^ (^i_pair_length);
+
+  end else begin : g_two
+
+    // lane 1 after lane 0: V - n0, V + n0 + n1, V + B - n0 - n1, n0 + n1 <= B
+    value_t pair_clock_r[BUCKETS];
+    value_t pair_plus_r[BUCKETS];
+    value_t pair_limit_r[BUCKETS];
+    logic pair_fits_r[BUCKETS];
+    value_t pair_length_r;
+
     always_ff @(posedge i_clk) begin
       pair_length_r <= METER_W'(i_pair_length);
       for (int bucket = 0; bucket < BUCKETS; bucket++) begin
@@ -111,120 +155,76 @@ module sk_meter_loop
         pair_fits_r[bucket] <= fits(METER_BURST_W'(i_pair_length), burst[1][bucket]);
       end
     end
-  end else begin : g_no_pair
-    assign pair_length_r = '0;
-    for (genvar bucket = 0; bucket < BUCKETS; bucket++) begin : g_bucket
-      assign pair_clock_r[bucket] = '0;
-      assign pair_plus_r[bucket]  = '0;
-      assign pair_limit_r[bucket] = '0;
-      assign pair_fits_r[bucket]  = 1'b0;
-    end
 
-    logic unused_pair;
-    assign unused_pair = i_paired ^ (^i_pair_length);
-  end
+    logic match1;
+    logic follows;
+    logic path1[BUCKETS];
+    logic pass1[BUCKETS];
+    logic update1[BUCKETS];
+    value_t start1[BUCKETS];
+    value_t next1[BUCKETS];
+    value_t out1[BUCKETS];
+    value_t finish1[BUCKETS];
 
-  // Every row that the loop can take is applied in parallel, and the pick
-  // chooses last, so the pick does not stand in front of the adders.
-  color_e source_color[SOURCES][LANES];
-  meter_row_t source_row[SOURCES][LANES];
+    assign finish1[PEAK] = i_row[1].peak_finish;
+    assign finish1[COMMIT] = i_row[1].commit_finish;
+    assign match1 = (i_row[1].rate_class == i_class[1]);
 
-  for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    logic fail[LANES];
-    logic match[LANES];
-    logic path[LANES][BUCKETS];
-    logic pass[LANES][BUCKETS];
-    logic update[LANES][BUCKETS];
-    value_t finish[LANES][BUCKETS];
-    value_t start[LANES][BUCKETS];
-    value_t next[LANES][BUCKETS];
-    value_t out[LANES][BUCKETS];
+    // A paired lane 1 of another class, or behind a failed lane 0, finds the
+    // row full. Otherwise it starts from lane 0's finish values.
+    assign follows = i_paired && (i_class[1] == i_class[0]) && !i_fail[0];
 
-    // only the base row comes from the memory, and only it can fail
     always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        fail[lane] = (source == 0) && i_fail[lane];
-        match[lane] = (i_row[lane][source].rate_class == i_class[lane]);
-        finish[lane][PEAK] = i_row[lane][source].peak_finish;
-        finish[lane][COMMIT] = i_row[lane][source].commit_finish;
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        logic   own_path;
+        logic   own_pass;
+        value_t own_next;
+        logic   lagging;
+        own_path = !match1 || not_after(finish1[bucket], clock_r[1][bucket]);
+        own_pass = own_path ? fits_r[1][bucket] : not_after(finish1[bucket], limit_r[1][bucket]);
+        own_next = own_path ? plus_r[1][bucket] : add(finish1[bucket], length_r[1], 1'b0);
+        lagging = not_after(finish1[bucket], pair_clock_r[bucket]);
+        path1[bucket] = own_path;
+        if (i_paired && !follows) begin
+          pass1[bucket]  = fits_r[1][bucket];
+          next1[bucket]  = plus_r[1][bucket];
+          start1[bucket] = clock_r[1][bucket];
+        end else if (follows && update0[bucket] && path0[bucket]) begin
+          pass1[bucket]  = pair_fits_r[bucket];
+          next1[bucket]  = pair_plus_r[bucket];
+          start1[bucket] = out0[bucket];
+        end else if (follows && update0[bucket]) begin
+          pass1[bucket] = lagging ? fits_r[1][bucket] :
+              not_after(finish1[bucket], pair_limit_r[bucket]);
+          next1[bucket] = lagging ? plus_r[1][bucket] : add(finish1[bucket], pair_length_r, 1'b0);
+          start1[bucket] = out0[bucket];
+        end else begin
+          pass1[bucket] = own_pass;
+          next1[bucket] = own_next;
+          start1[bucket] = follows ? out0[bucket] : (match1 ? finish1[bucket] : clock_r[1][bucket]);
+        end
+      end
+      update1[PEAK]   = pass1[PEAK];
+      update1[COMMIT] = pass1[PEAK] && pass1[COMMIT];
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        out1[bucket] = update1[bucket] ? next1[bucket] : start1[bucket];
       end
     end
 
-    // lane 0, and lane 1 on its own row
+    assign o_color[1] = color_of(pass1[PEAK], pass1[COMMIT]);
+
     always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-          path[lane][bucket] = !match[lane] ||
-              not_after(finish[lane][bucket], clock_r[lane][bucket]);
-          pass[lane][bucket] = path[lane][bucket] ? fits_r[lane][bucket] :
-              not_after(finish[lane][bucket], limit_r[lane][bucket]);
-          next[lane][bucket] = path[lane][bucket] ? plus_r[lane][bucket] :
-              add(finish[lane][bucket], length_r[lane], 1'b0);
-          start[lane][bucket] = match[lane] ? finish[lane][bucket] : clock_r[lane][bucket];
-        end
-      end
-
-      // A paired lane 1 of another class, or behind a failed lane 0, finds the
-      // row full. Otherwise it starts from lane 0's finish values.
-      if (LANES > 1) begin
-        logic follows;
-        logic update0 [BUCKETS];
-        update0[PEAK] = pass[0][PEAK];
-        update0[COMMIT] = pass[0][PEAK] && pass[0][COMMIT];
-        follows = i_paired && (i_class[LANES-1] == i_class[0]) && !fail[0];
-        for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-          value_t out0;
-          logic   lagging;
-          out0 = update0[bucket] ? next[0][bucket] : start[0][bucket];
-          lagging = not_after(finish[LANES-1][bucket], pair_clock_r[bucket]);
-          if (i_paired && !follows) begin
-            pass[LANES-1][bucket]  = fits_r[LANES-1][bucket];
-            next[LANES-1][bucket]  = plus_r[LANES-1][bucket];
-            start[LANES-1][bucket] = clock_r[LANES-1][bucket];
-          end else if (follows && update0[bucket] && path[0][bucket]) begin
-            pass[LANES-1][bucket]  = pair_fits_r[bucket];
-            next[LANES-1][bucket]  = pair_plus_r[bucket];
-            start[LANES-1][bucket] = out0;
-          end else if (follows && update0[bucket]) begin
-            pass[LANES-1][bucket] = lagging ? fits_r[LANES-1][bucket] :
-                not_after(finish[LANES-1][bucket], pair_limit_r[bucket]);
-            next[LANES-1][bucket] = lagging ? plus_r[LANES-1][bucket] :
-                add(finish[LANES-1][bucket], pair_length_r, 1'b0);
-            start[LANES-1][bucket] = out0;
-          end else if (follows) begin
-            start[LANES-1][bucket] = out0;
-          end
-        end
-      end
-
-      for (int lane = 0; lane < LANES; lane++) begin
-        update[lane][PEAK]   = pass[lane][PEAK];
-        update[lane][COMMIT] = pass[lane][PEAK] && pass[lane][COMMIT];
-        for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-          out[lane][bucket] = update[lane][bucket] ? next[lane][bucket] : start[lane][bucket];
-        end
-        source_color[source][lane] = color_of(pass[lane][PEAK], pass[lane][COMMIT]);
-        source_row[source][lane]   = '0;
-        if (!fail[lane]) begin
-          source_row[source][lane].rate_class = i_class[lane];
-          source_row[source][lane].peak_finish = out[lane][PEAK];
-          source_row[source][lane].commit_finish = out[lane][COMMIT];
-        end
+      o_row[1] = '0;
+      if (!i_fail[1]) begin
+        o_row[1].rate_class    = i_class[1];
+        o_row[1].peak_finish   = out1[PEAK];
+        o_row[1].commit_finish = out1[COMMIT];
       end
     end
-  end
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      o_color[lane] = COLOR_GREEN;
-      o_row[lane]   = '0;
-      for (int source = 0; source < SOURCES; source++) begin
-        if (i_pick[lane][source]) begin
-          o_color[lane] = color_e'(o_color[lane] | source_color[source][lane]);
-          o_row[lane]   = o_row[lane] | source_row[source][lane];
-        end
-      end
-    end
+    logic unused_path;
+    assign unused_path = path1[PEAK] ^ path1[COMMIT];
+
   end
 
 endmodule
