@@ -362,11 +362,10 @@ module sk_meter
     end
   end
 
-  // Every command and repair writes every bank with equal tags, and so does a
-  // sweep step whose row is not in flight, also a clean row that it writes
-  // back unchanged. That keeps the sweep's errors and re-base test out of the
-  // forwarding select, and the row and every color are the same as without
-  // the write.
+  // Every command and repair writes every bank with equal tags. So does a
+  // sweep step whose row is not in flight, a clean row back unchanged, which
+  // keeps its error and re-base tests out of the forwarding select and changes
+  // no row or color.
   logic op_write;
 
   always_comb begin
