@@ -295,7 +295,10 @@ class MeterBench:
         beat = self.beats.pop(accepted, None)
         if beat is None:
             if colors or drops or uncorrectables:
-                self.error(f"response {colors:#x}/{drops:#x}/{uncorrectables:#x} for cycle {accepted} without a metered key")
+                self.error(
+                    f"response {colors:#x}/{drops:#x}/{uncorrectables:#x} for cycle {accepted} "
+                    "without a metered key"
+                )
             return
         outcomes, reports = self.model.beat(accepted, beat)
         for lane, key in enumerate(beat):

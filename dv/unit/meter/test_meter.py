@@ -213,8 +213,11 @@ async def commands(dut):
         bench.plan[position] = [None] * bench.lanes
         for offset in rng.sample([o for o in range(-6, 7) if o], rng.randrange(1, 6)):
             lane = rng.randrange(bench.lanes)
-            merge_plan(bench, position + offset, planned_key(bench, row, lane, rng.choice(background.classes[row])))
-        new_row = bench.safe_row(rng.choice(background.classes[row] + [0]), target) if op == mm.WRITE else None
+            rate_class = rng.choice(background.classes[row])
+            merge_plan(bench, position + offset, planned_key(bench, row, lane, rate_class))
+        new_row = None
+        if op == mm.WRITE:
+            new_row = bench.safe_row(rng.choice(background.classes[row] + [0]), target)
         command = bench.issue(op, row, new_row, delay=target - latency - bench.cycle)
         while command.executed is None:
             await bench.step()
@@ -364,7 +367,9 @@ async def errors(dut):
     scenario = {}
 
     def first_key(accepted, lane, index, key, outcome):
-        if index == scenario.get("row") and scenario.get("position") is not None and not scenario.get("seen"):
+        if scenario.get("seen") or scenario.get("position") is None:
+            return
+        if index == scenario.get("row"):
             distance = accepted - scenario["position"]
             if distance > 0:
                 scenario["seen"] = True
@@ -563,7 +568,8 @@ async def rebase(dut):
     bench.cover.declare(
         "rebase",
         ["peak_in_band", "commit_in_band", "at_quarter_kept", "at_half_kept", "below_half_rebased",
-         "class0_kept", "other_class_clock", "moving_rebased", "moving_kept", "hit_during_sweep"],
+         "class0_kept", "other_class_clock", "moving_rebased", "moving_kept", "hit_during_sweep",
+         "lead_and_lag"],
     )
 
     # classes 1 to 7 run for a while and then stop, so their clocks hold still
@@ -587,7 +593,8 @@ async def rebase(dut):
             row = rng.randrange(bench.rules)
         used.add(row)
         peak, commit = bench.settings.clocks(rate_class, bench.cycle)
-        cases.append((label, row, mm.Row(rate_class, (peak - peak_lag) & mm.MASK, (commit - commit_lag) & mm.MASK)))
+        value = mm.Row(rate_class, (peak - peak_lag) & mm.MASK, (commit - commit_lag) & mm.MASK)
+        cases.append((label, row, value))
 
     for k in rng.sample(range(1, 8), 4):
         add("peak_in_band", k, quarter + 1, 0)
@@ -597,6 +604,8 @@ async def rebase(dut):
         add("below_half_rebased", k, half - 1, half - 1)
         add("class0_kept", 0, quarter + 99, quarter + 99)
         add("hit_during_sweep", k, quarter + rng.randrange(1 << 29), 0)
+        # a peak bucket in debt beside a committed bucket in the band is rewritten full
+        add("lead_and_lag", k, -rng.randrange(1, 1 << 20), quarter + rng.randrange(1, 1 << 20))
     for k in rng.sample(range(8, 16), 3):
         add("moving_rebased", k, quarter + (1 << 28), 0)
         add("moving_kept", k, quarter - (1 << 28), 0)
@@ -674,17 +683,28 @@ async def reset_in_traffic(dut):
     cycle after it, and every row full again."""
     bench = await start(dut, "reset", 6)
     rng = bench.rng
-    bench.cover.declare("after_reset", ["command_waited", "apply_first_ready", "rows_full"])
+    bench.cover.declare(
+        "after_reset", ["command_waited", "apply_first_ready", "rows_full", "reset_in_init"]
+    )
     for round_ in range(3):
         await apply(bench, bench.random_profiles())
         rows = distinct_rows(bench, 4)
         bench.traffic = Traffic(bench, rows, load=0.9)
         for _ in range(rng.randrange(2, 5)):
             await bench.command(rng.choice([mm.WRITE, mm.RESET]), rng.choice(rows), bench.safe_row())
+        # an uncorrectable row and a corrected one that the initialization must overwrite
+        for row, kind in zip(rows[1:3], ("double", "single")):
+            bench.arm(bank=rng.randrange(bench.banks), positions=flip_positions(bench, kind, "data"))
+            await bench.command(mm.WRITE, row, bench.safe_row())
         await bench.run(rng.randrange(20, 60))
         bench.issue(mm.WRITE, rows[0], bench.safe_row())
         await bench.run(rng.randrange(0, 3))
         await bench.reset(rng.randrange(1, 4))
+        if round_ == 2:
+            # again, part way through the initialization
+            await bench.run(rng.randrange(10, bench.rules // 2))
+            await bench.reset(rng.randrange(1, 4))
+            bench.cover.hit("after_reset", "reset_in_init")
 
         # first cycle after reset
         command = bench.issue(mm.READ, rows[0])
@@ -703,7 +723,7 @@ async def reset_in_traffic(dut):
         if command.taken >= bench.init_cycle:
             bench.cover.hit("after_reset", "command_waited")
         full = True
-        for row in rows[1:]:
+        for row in rows[1:] + [0, bench.rules - 1] + distinct_rows(bench, 8):
             read = await bench.command(mm.READ, row)
             full &= read.got == mm.FULL
         if full:
@@ -722,7 +742,8 @@ async def sweep_race(dut):
     reads first, and the row ends as key order gives it."""
     bench = await start(dut, "sweep_race", 7, sweep=False)
     rng = bench.rng
-    bench.cover.declare("race", [f"{kind}_{first}" for kind in ("single", "double") for first in ("key_first", "sweep_first")])
+    kinds = ("single", "double")
+    bench.cover.declare("race", [f"{kind}_{first}" for kind in kinds for first in ("key_first", "sweep_first")])
     bench.cover.declare(
         "race_offset", [f"{kind}_{offset:+d}" for kind in ("single", "double") for offset in range(-10, 7)]
     )
@@ -865,7 +886,10 @@ async def arithmetic(dut):
             fit = rng.choice(["fits", "over"])
             if burst >= 0xFFFF:
                 fit = "fits"
-            length = rng.randrange(0, min(burst, 0xFFFF) + 1) if fit == "fits" else rng.randrange(burst + 1, 0x10000)
+            if fit == "fits":
+                length = rng.randrange(0, min(burst, 0xFFFF) + 1)
+            else:
+                length = rng.randrange(burst + 1, 0x10000)
             if rng.random() < 0.5:
                 length = min(burst, 0xFFFF) if fit == "fits" else burst + 1
             edge = rng.choice(edges)
