@@ -91,6 +91,7 @@ class MeterBench:
         self.code_bits = DATA_BITS + (self.lanes - 1) + 8
         self.cover = Cover(test)
         self.errors = []
+        self.context = ""
         self.cycle = 0
         self.reset_cycle = 0
         self.in_reset = True
@@ -163,7 +164,7 @@ class MeterBench:
             self.cover.hit("outcome", name)
 
     def error(self, text):
-        message = f"cycle {self.cycle}: {text}"
+        message = f"cycle {self.cycle}: {text}{self.context}"
         self.errors.append(message)
         self.dut._log.error(message)
         if len(self.errors) >= MAX_ERRORS:
@@ -300,12 +301,20 @@ class MeterBench:
                     "without a metered key"
                 )
             return
+        watched = [key for key in beat if key is not None and self.model.index(key.rule_id) in self.watch]
+        if watched:
+            index = self.model.index(watched[0].rule_id)
+            self.dut._log.info(f"row {index} before {self.model.row(index)}")
         outcomes, reports = self.model.beat(accepted, beat)
         for lane, key in enumerate(beat):
             if key is not None and self.model.index(key.rule_id) in self.watch:
+                rate_class = key.rate_class
                 self.dut._log.info(
                     f"key accepted {accepted} lane {lane} row {self.model.index(key.rule_id)} "
-                    f"metered {int(key.metered)} class {key.rate_class} -> {outcomes[lane]}"
+                    f"metered {int(key.metered)} class {rate_class} length {key.length} "
+                    f"clocks {self.settings.clocks(rate_class, accepted)} "
+                    f"profile {self.settings.profile(rate_class, accepted)} -> {outcomes[lane]} "
+                    f"row after {self.model.row(self.model.index(key.rule_id))}"
                 )
         for report in reports:
             report.first = accepted + KEY_REPORT_FIRST

@@ -936,14 +936,17 @@ async def repair_window(dut):
     bench.cover.declare(
         "repair_window", [f"{kind}_{follow}_d{d}" for kind in kinds for follow in follows for d in range(6, 10)]
     )
+    bench.cover.declare("repair_middle", [f"{kind}_m{m}" for kind in kinds for m in range(1, 6)])
     latency = await command_latency(bench)
     profiles = [mm.Profile()] + [bench.random_profile("tight") for _ in range(1, 16)]
     await apply(bench, profiles)
     pool = distinct_rows(bench, 8)
-    cases = [(kind, follow, d, busy) for kind in kinds for follow in follows for d in range(6, 10)
+    # a key on the row inside the failing key's window, whose update must outlive the repair
+    bases = [(kind, follow, d, busy) for kind in kinds for follow in follows for d in range(6, 10)
              for busy in ((), (5,), (4, 5), (1, 2, 3, 4, 5), (2,))]
+    cases = [base + (middle,) for number, base in enumerate(bases) for middle in (None, 1 + number % 5)]
     rng.shuffle(cases)
-    for kind, follow, distance, busy in cases:
+    for kind, follow, distance, busy, middle in cases:
         row = rng.choice(pool)
         others = [r for r in pool if r != row]
         rate_class = rng.randrange(1, 16)
@@ -952,32 +955,46 @@ async def repair_window(dut):
         position = target - mm.STAGE_LOOP
         failing = position + 9
         # the planned keys clear of the idle slot
-        needed = [0, distance] + [d for d in busy if d < distance]
+        needed = [0, distance] + [d for d in busy if d < distance] + ([middle] if middle else [])
         while not all(bench.slot_free(failing + d) for d in needed):
             target += 1
             position += 1
             failing += 1
         bench.plan[position] = [None] * bench.lanes
+        # lane 1 of a failing pair empties the peak bucket of the row the failure left,
+        # so a key after it that found a full row instead would not be red
+        burst = min(profiles[rate_class].peak_burst, 0xFFFF)
         if kind == "pair":
-            bench.plan[failing] = [mm.Key(bench.rule_for(row), bench.length(), rate_class, True) for _ in range(2)]
+            bench.plan[failing] = [
+                mm.Key(bench.rule_for(row), bench.length(), rate_class, True),
+                mm.Key(bench.rule_for(row), burst, rate_class, True),
+            ]
         else:
             bench.plan[failing] = planned_key(bench, row, 0, rate_class)
         for d in busy:
-            if d < distance:
+            if d < distance and d != middle:
                 bench.plan[failing + d] = planned_key(
                     bench, rng.choice(others), rng.randrange(bench.lanes), rate_class, metered=rng.random() < 0.7
                 )
+        if middle:
+            bench.plan[failing + middle] = planned_key(bench, row, rng.randrange(bench.lanes), rate_class, burst)
         if follow == "pair":
-            beat = [mm.Key(bench.rule_for(row), bench.length(), rate_class, True) for _ in range(2)]
+            beat = [mm.Key(bench.rule_for(row), 1500, rate_class, True) for _ in range(2)]
         else:
-            beat = planned_key(bench, row, 0 if follow == "lane0" else 1, rate_class)
+            beat = planned_key(bench, row, 0 if follow == "lane0" else 1, rate_class, 1500)
         bench.plan[failing + distance] = beat
+        bench.context = (
+            f" [failing {kind} accepted {failing}, middle {middle}, busy {busy}, {follow} at {distance}]"
+        )
         command = bench.issue(rng.choice([mm.WRITE, mm.RESET]), row, bench.safe_row(rate_class, target),
                               delay=target - latency - bench.cycle)
         while command.executed is None:
             await bench.step()
         await bench.run(80)
+        bench.context = ""
         if bench.responses.get((failing, 0), (0, 0, 0))[2]:
             bench.cover.hit("repair_window", f"{kind}_{follow}_d{distance}")
+            if middle:
+                bench.cover.hit("repair_middle", f"{kind}_m{middle}")
     await bench.idle_until_quiet()
     bench.finish()
