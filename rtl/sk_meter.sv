@@ -88,8 +88,11 @@ module sk_meter
   meter_op_e command_op_r;
   meter_row_t command_row_r;
   logic command_done;
-  logic failed;
-  logic [RULE_BITS-1:0] failed_row;
+  logic repair_held[METER_REPAIRS];
+  logic [RULE_BITS-1:0] repair_rule[METER_REPAIRS];
+  logic repair_refused[LANES];
+  logic fail[LANES];
+  logic [RULE_BITS-1:0] loop_rule_r[LANES];
   logic read[LANES];
   logic [RULE_BITS-1:0] read_rule[LANES];
 
@@ -101,22 +104,25 @@ module sk_meter
       .RULES(RULES),
       .LANES(LANES)
   ) u_issue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_done   (init_done),
-      .i_key_read    (key_read),
-      .i_cmd         (i_cmd),
-      .o_cmd_ready   (o_cmd_ready),
-      .i_command_done(command_done),
-      .o_command_op  (command_op_r),
-      .o_command_row (command_row_r),
-      .i_sweep_enable(i_sweep_enable),
-      .i_failed      (failed),
-      .i_failed_row  (failed_row),
-      .o_repair_go   (repair_go),
-      .o_command_go  (command_go),
-      .o_sweep_go    (sweep_go),
-      .o_row         (issue_row)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_init_done     (init_done),
+      .i_key_read      (key_read),
+      .i_cmd           (i_cmd),
+      .o_cmd_ready     (o_cmd_ready),
+      .i_command_done  (command_done),
+      .o_command_op    (command_op_r),
+      .o_command_row   (command_row_r),
+      .i_sweep_enable  (i_sweep_enable),
+      .i_fail          (fail),
+      .i_fail_rule     (loop_rule_r),
+      .o_repair_held   (repair_held),
+      .o_repair_rule   (repair_rule),
+      .o_repair_refused(repair_refused),
+      .o_repair_go     (repair_go),
+      .o_command_go    (command_go),
+      .o_sweep_go      (sweep_go),
+      .o_row           (issue_row)
   );
 
   always_comb begin
@@ -192,14 +198,37 @@ module sk_meter
   record_t write_record_r[LANES];
   record_t written_record_r[LANES];
 
-  // forwarding from slots a - 3 to a - 5, newest last
-  logic old_hit[LANES];
+  // Each repair entry keeps the row of its rule as the updates of slots up to
+  // a - 4 left it, so it stands in for the memory's row until the repair has
+  // written every bank.
+  state_t repair_state_r[METER_REPAIRS];
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < METER_REPAIRS; entry++) begin
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (hits(
+                result_record_r[writer].valid, result_record_r[writer].rule, repair_rule[entry]
+            )) begin
+          repair_state_r[entry] <= result_record_r[writer].state;
+        end
+      end
+    end
+  end
+
+  // forwarding from the repair entries, then slots a - 5 to a - 3, newest last
+  logic   old_hit  [LANES];
   state_t old_state[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       old_hit[lane]   = 1'b0;
       old_state[lane] = '0;
+      for (int entry = 0; entry < METER_REPAIRS; entry++) begin
+        if (hits(repair_held[entry], repair_rule[entry], correct_rule_r[lane])) begin
+          old_hit[lane]   = 1'b1;
+          old_state[lane] = repair_state_r[entry];
+        end
+      end
       for (int writer = 0; writer < LANES; writer++) begin
         if (hits(
                 written_record_r[writer].valid, written_record_r[writer].rule, correct_rule_r[lane]
@@ -380,7 +409,6 @@ module sk_meter
   logic [LANES-1:0] loop_metered_r;
   op_e loop_op_r;
   logic [RATE_CLASS_W-1:0] loop_class_r[LANES];
-  logic [RULE_BITS-1:0] loop_rule_r[LANES];
   logic loop_paired_r;
   state_t loop_base_r[LANES];
   logic loop_base_memory_r[LANES];
@@ -429,7 +457,6 @@ module sk_meter
   state_t current[LANES];
   meter_row_t current_row[LANES];
   logic memory_used[LANES];
-  logic fail[LANES];
   meter_row_t loop_row[LANES];
   color_e loop_color[LANES];
 
@@ -483,14 +510,13 @@ module sk_meter
   always_comb begin
     op_row = current[0].row;
     case (loop_op_r)
-      OP_SWEEP:  if (any_uncorrectable || lagging) op_row = FULL_ROW;
+      OP_SWEEP: if (any_uncorrectable || lagging) op_row = FULL_ROW;
       OP_COMMAND: begin
         if (command_op_r == METER_OP_WRITE) op_row = command_row_r;
         else if (command_op_r == METER_OP_RESET) op_row = FULL_ROW;
         else if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
       end
-      OP_REPAIR: if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
-      default:   ;
+      default:  ;
     endcase
   end
 
@@ -614,18 +640,6 @@ module sk_meter
   assign o_sweep_passes = sweep_passes_r;
   assign o_inj_taken = inject_r;
 
-  // a failed key's row is rewritten to every bank with equal tags, lane 0's first
-  always_comb begin
-    failed = 1'b0;
-    failed_row = loop_rule_r[0];
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (loop_op_r == OP_NONE && fail[lane]) begin
-        failed = 1'b1;
-        failed_row = loop_rule_r[lane];
-      end
-    end
-  end
-
   // write stage and the slot after it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -694,20 +708,27 @@ module sk_meter
   default clocking @(posedge i_clk);
   endclocking
 
-  // every row as the updates up to the loop stage left it, for the forwarding check
-  state_t shadow_r[RULES];
-  logic uncorrectable_seen_r;
+  // Every row as the updates up to the loop stage left it, for the forwarding
+  // check. A row whose repair was refused keeps a faulty bank and is not
+  // checked until a command or the sweep has written every bank.
+  state_t shadow_r [RULES];
+  logic   unknown_r[RULES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int rule = 0; rule < RULES; rule++) shadow_r[rule] <= '0;
-      uncorrectable_seen_r <= 1'b0;
+      for (int rule = 0; rule < RULES; rule++) begin
+        shadow_r[rule]  <= '0;
+        unknown_r[rule] <= 1'b0;
+      end
     end else begin
       for (int writer = 0; writer < LANES; writer++) begin
         if (loop_record[writer].valid)
           shadow_r[loop_record[writer].rule] <= loop_record[writer].state;
       end
-      if (|loop_uncorrectable_r) uncorrectable_seen_r <= 1'b1;
+      if (loop_op_r != OP_NONE && loop_record[0].valid) unknown_r[loop_rule_r[0]] <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (repair_refused[lane]) unknown_r[loop_rule_r[lane]] <= 1'b1;
+      end
     end
   end
 
@@ -717,9 +738,10 @@ module sk_meter
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_checked[lane] = (loop_op_r == OP_NONE) ? loop_metered_r[lane] && !fail[lane] :
+      lane_checked[lane] = (loop_op_r == OP_NONE) ?
+          loop_metered_r[lane] && !fail[lane] && !(lane > 0 && loop_paired_r && fail[0]) :
           (lane == 0) && !(memory_used[0] && any_uncorrectable);
-      lane_current[lane] = !lane_checked[lane] || uncorrectable_seen_r ||
+      lane_current[lane] = !lane_checked[lane] || unknown_r[loop_rule_r[lane]] ||
           current[lane] == shadow_r[loop_rule_r[lane]];
       lane_class_valid[lane] = !i_class[lane].metered || (correct_key_r[lane] &&
                                                          i_class[lane].rate_class != '0);
@@ -740,6 +762,9 @@ module sk_meter
   a_one_slot_kind :
   assert property (disable iff (!i_rst_n) loop_op_r != OP_NONE |-> loop_metered_r == '0);
 
+  a_repair_takes_entry :
+  assert property (disable iff (!i_rst_n) loop_op_r == OP_REPAIR |-> !memory_used[0]);
+
   a_paired_lane_reads_nothing :
   assert property (disable iff (!i_rst_n) loop_paired_r |-> !memory_used[LANES-1] &&
       loop_use_base_r[LANES-1] == loop_use_base_r[0]);
@@ -750,6 +775,30 @@ module sk_meter
 
   a_injection_named_bank :
   assert property (disable iff (!i_rst_n) inject |-> inject_offset < MEM_ID_W'(BANKS));
+
+  // a new entry takes its row from the failed beat's update in the next cycle
+  logic held_before_r[METER_REPAIRS];
+  logic [RULE_BITS-1:0] rule_before_r[METER_REPAIRS];
+
+  always_ff @(posedge i_clk) begin
+    held_before_r <= repair_held;
+    rule_before_r <= repair_rule;
+  end
+
+  for (genvar entry = 0; entry < METER_REPAIRS; entry++) begin : g_entry_check
+    logic filled;
+    assign filled = repair_held[entry] &&
+        !(held_before_r[entry] && rule_before_r[entry] == repair_rule[entry]);
+
+    a_entry_loaded :
+    assert property (disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && filled |-> hits(
+        result_record_r[0].valid, result_record_r[0].rule, repair_rule[entry]
+    ) || hits(
+        result_record_r[LANES-1].valid, result_record_r[LANES-1].rule, repair_rule[entry]
+    ));
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     a_select_one_hot :

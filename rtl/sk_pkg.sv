@@ -121,6 +121,7 @@ package sk_pkg;
   localparam int METER_REBASE_LAG = 1 << (METER_W - 2);
   localparam int METER_WINDOW = STAGE_RESULT + 1 - (STAGE_ACTION + 1);
   localparam logic [MEM_ID_W-1:0] MEM_ID_METER = 7'h48;
+  localparam int METER_REPAIRS = 2;
 
   typedef enum logic [1:0] {
     COLOR_GREEN  = 2'd0,
