@@ -1699,15 +1699,23 @@ that reads the memory reports its errors, each bank its own report:
 
 A metered key in lane w writes the banks of writer w, except lane 0 when
 lane 1 of its beat is metered by the same meter. With ``LANES = 2`` a key that
-found an uncorrectable error also queues a repair of its row. The repair
-takes the next cycle in which no key is read from the meter memory, ahead of
-commands and the sweep, and writes the row as every update before it left it
-to all four banks with equal tags. Until that write has landed, every key,
-command and sweep step on the row takes the repair's row. A repair therefore
-never changes a color. If a repair is already queued, or lane 0 of the same
-beat queues one for another row, no repair is queued, and the row keeps its
-faulty bank until the sweep or a later failing key repairs it, so a later key
-may fail on it again.
+found an uncorrectable error also queues a repair of its row in one of two
+repair entries, lane 0 first when both lanes of a beat fail. A repair takes
+the first cycle in which no key is read from the meter memory, counted from
+the place of a key accepted five cycles after the failing key, ahead of
+commands and the sweep (within 12 cycles at full load, and 8 more for a second
+entry). It writes the row as every update before it left it to all four banks
+with equal tags. From the failing key's update until the repair's write has
+landed, every key, command and sweep step on the row takes the entry's row and
+ignores its own read, so a repair never changes a color and a read command on
+such a row returns that row with OKAY. A write or reset command up to four
+cycles behind the failing key is written again by the repair, and an error
+that it injected is then overwritten without a report. A failure that finds
+both entries held queues nothing. Its row then keeps its faulty bank, so a
+later key in the lane that reads that bank fails again, and a key in the other
+lane can take the other writer's older row until a command, the sweep or a
+repaired failure rewrites the row. With ``LANES = 1`` the failing key's own
+write-back repairs the bank.
 
 The meter sweep runs while ``METER_CONTROL.SWEEP`` is set (the reset value).
 It visits one row at a time, in ascending order, in cycles in which no key is
