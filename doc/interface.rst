@@ -1721,7 +1721,7 @@ The meter sweep runs while ``METER_CONTROL.SWEEP`` is set (the reset value).
 It visits one row at a time, in ascending order, in cycles in which no key is
 read from the meter memory, with a waiting command taking every second such
 cycle. A sweep step reads every bank of its row. If an update of the row is in
-flight, it does nothing. Otherwise it writes the row back to every bank with
+flight or a repair entry holds the row, it does nothing. Otherwise it writes the row back to every bank with
 equal tags: a corrected bank is counted as above and the corrected row is
 written, an uncorrectable bank is logged with [30] set and the full row is
 written, and in a row of class k (not 0) each finish value that lags its
