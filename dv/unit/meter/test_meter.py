@@ -925,13 +925,13 @@ async def arithmetic(dut):
 
 @cocotb.test()
 async def repair_window(dut):
-    """A double error read by a key, alone or as lane 0 of a pair on its row, with keys
-    on other rows in chosen cycles after it and one more key on the row six to nine
-    cycles after it: that key takes the row the failure left, by forwarding or from the
-    repaired banks, and the error is reported once."""
+    """A double error read by a key, alone, as lane 0 of a pair on its row, or beside an
+    unmetered key on its row, with keys on other rows in chosen cycles after it and one
+    more key on the row six to nine cycles after it: that key takes the row the failure
+    left, by forwarding or from the repaired banks, and the error is reported once."""
     bench = await start(dut, "repair_window", 9, sweep=False)
     rng = bench.rng
-    kinds = ["alone", "pair"] if bench.lanes > 1 else ["alone"]
+    kinds = ["alone0", "alone1", "pair", "half0", "half1"] if bench.lanes > 1 else ["alone0"]
     follows = ["lane0", "lane1", "pair"] if bench.lanes > 1 else ["lane0"]
     bench.cover.declare(
         "repair_window", [f"{kind}_{follow}_d{d}" for kind in kinds for follow in follows for d in range(6, 10)]
@@ -943,14 +943,16 @@ async def repair_window(dut):
     pool = distinct_rows(bench, 8)
     # a key on the row inside the failing key's window, whose update must outlive the repair
     bases = [(kind, follow, d, busy) for kind in kinds for follow in follows for d in range(6, 10)
-             for busy in ((), (5,), (4, 5), (1, 2, 3, 4, 5), (2,))]
+             for busy in ((), (5,), (1, 2, 3, 4, 5))]
     cases = [base + (middle,) for number, base in enumerate(bases) for middle in (None, 1 + number % 5)]
     rng.shuffle(cases)
     for kind, follow, distance, busy, middle in cases:
         row = rng.choice(pool)
         others = [r for r in pool if r != row]
         rate_class = rng.randrange(1, 16)
-        bench.arm(bank=0, positions=flip_positions(bench, "double", rng.choice(["data", "check"])))
+        lane = 1 if kind.endswith("1") else 0
+        bank = 2 * rng.randrange(bench.lanes) + lane if bench.lanes > 1 else 0
+        bench.arm(bank=bank, positions=flip_positions(bench, "double", rng.choice(["data", "check"])))
         target = bench.cycle + 50
         position = target - mm.STAGE_LOOP
         failing = position + 9
@@ -964,13 +966,12 @@ async def repair_window(dut):
         # lane 1 of a failing pair empties the peak bucket of the row the failure left,
         # so a key after it that found a full row instead would not be red
         burst = min(profiles[rate_class].peak_burst, 0xFFFF)
+        beat = planned_key(bench, row, lane, rate_class)
         if kind == "pair":
-            bench.plan[failing] = [
-                mm.Key(bench.rule_for(row), bench.length(), rate_class, True),
-                mm.Key(bench.rule_for(row), burst, rate_class, True),
-            ]
-        else:
-            bench.plan[failing] = planned_key(bench, row, 0, rate_class)
+            beat[1] = mm.Key(bench.rule_for(row), burst, rate_class, True)
+        elif kind.startswith("half"):
+            beat[1 - lane] = mm.Key(bench.rule_for(row), bench.length(), rng.randrange(16), False)
+        bench.plan[failing] = beat
         for d in busy:
             if d < distance and d != middle:
                 bench.plan[failing + d] = planned_key(
@@ -984,7 +985,8 @@ async def repair_window(dut):
             beat = planned_key(bench, row, 0 if follow == "lane0" else 1, rate_class, 1500)
         bench.plan[failing + distance] = beat
         bench.context = (
-            f" [failing {kind} accepted {failing}, middle {middle}, busy {busy}, {follow} at {distance}]"
+            f" [failing {kind} accepted {failing}, bank {bank}, middle {middle}, busy {busy}, "
+            f"{follow} at {distance}]"
         )
         command = bench.issue(rng.choice([mm.WRITE, mm.RESET]), row, bench.safe_row(rate_class, target),
                               delay=target - latency - bench.cycle)
@@ -992,7 +994,7 @@ async def repair_window(dut):
             await bench.step()
         await bench.run(80)
         bench.context = ""
-        if bench.responses.get((failing, 0), (0, 0, 0))[2]:
+        if bench.responses.get((failing, lane), (0, 0, 0))[2]:
             bench.cover.hit("repair_window", f"{kind}_{follow}_d{distance}")
             if middle:
                 bench.cover.hit("repair_middle", f"{kind}_m{middle}")
