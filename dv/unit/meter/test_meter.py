@@ -826,7 +826,6 @@ def check_race(bench, row, trial, results):
     accepted, lane = trial["accepted"], trial["lane"]
     reports = [r for r in bench.report_log if r[2] == row and r[0] > accepted - 60]
     key_reports = [r for r in reports if not r[4]]
-    sweep_reports = [r for r in reports if r[4]]
     kind = trial["kind"]
     text = f"{kind} error on row {row}, key accepted {accepted} lane {lane} offset {trial['offset']:+d}"
     if len(reports) != 1:
