@@ -378,7 +378,7 @@ async def errors(dut):
 
     bench.key_hooks.append(first_key)
 
-    async def inject_and_hit(row, bank, kind, spot, mode="hit"):
+    async def inject_and_hit(row, bank, kind, spot, mode="hit", first_distance=None):
         positions = flip_positions(bench, kind, spot)
         bench.arm(bank=bank, positions=positions)
         target = bench.cycle + 46 + rng.randrange(4)
@@ -386,12 +386,14 @@ async def errors(dut):
         bench.plan[position] = [None] * bench.lanes
         scenario.clear()
         scenario.update(row=row, kind=kind, position=None, seen=False)
-        first = position + rng.randrange(1, 7)
+        first = position + (first_distance or rng.randrange(1, 7))
         rate_class = rng.randrange(1, 16)
         # keys only in the lane that does not read the faulty bank leave it in place
         lanes = list(range(bench.lanes))
         if mode == "other_lane":
             lanes = [1 - bank % 2]
+        if mode == "reader":
+            lanes = [bank % 2]
         cursor = first
         if mode == "hit" and bench.lanes > 1 and rng.random() < 0.3:
             beat = [mm.Key(bench.rule_for(row), bench.length(), rate_class, True) for _ in range(2)]
@@ -418,7 +420,7 @@ async def errors(dut):
             merge_plan(bench, cursor, beat)
         op = rng.choice([mm.WRITE, mm.RESET])
         new_row = bench.safe_row(rate_class, target) if op == mm.WRITE else None
-        if rng.random() < 0.2:
+        if first_distance is None and rng.random() < 0.2:
             # a read never takes the armed injection
             await bench.command(mm.READ, rng.choice([r for r in pool if r != row]))
             bench.cover.hit("outcome", "read_kept_arm")
@@ -450,6 +452,14 @@ async def errors(dut):
         for row in pool:
             await bench.command(mm.READ, row)
         bench.traffic = background
+
+    # a corrected error read first by the lane that decodes it, with both writers' rows
+    # as the command left them, and read after the other writer has moved on
+    for bank in range(bench.banks):
+        for spot in spots:
+            await inject_and_hit(rng.choice(pool), bank, "single", spot, "reader", first_distance=6)
+            if bench.lanes > 1:
+                await inject_and_hit(rng.choice(pool), bank, "single", spot, "other_lane")
 
     rounds = 0
     while rounds < 60 or (bench.cover.empty() and rounds < 200):
