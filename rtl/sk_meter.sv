@@ -335,7 +335,7 @@ module sk_meter
     return METER_W'(prefix_add(SUM_MAX_W'(x), SUM_MAX_W'(inverse), 1'b1));
   endfunction
 
-  // clocks of the memory row's class for the re-base test, which the loop stage makes
+  // clocks of the memory row's class, for the re-base test and the finish values it moves
   logic [METER_W-1:0] loop_lag_peak_clock_r;
   logic [METER_W-1:0] loop_lag_commit_clock_r;
 
@@ -490,16 +490,20 @@ module sk_meter
   );
 
   // row of a slot without a key, where a sweep step that writes has the memory row as its base
-  logic lagging;
+  function automatic logic in_lag_band(logic [METER_W-1:0] lag);
+    return lag[METER_W-1:METER_W-2] == 2'b01 && lag[METER_W-3:0] != '0;
+  endfunction
+
+  logic peak_lagging;
+  logic commit_lagging;
 
   always_comb begin
     logic [METER_W-1:0] peak_lag;
     logic [METER_W-1:0] commit_lag;
     peak_lag = subtract(loop_lag_peak_clock_r, loop_base_r[0].row.peak_finish);
     commit_lag = subtract(loop_lag_commit_clock_r, loop_base_r[0].row.commit_finish);
-    lagging = (loop_base_r[0].row.rate_class != '0) &&
-        ((peak_lag[METER_W-1:METER_W-2] == 2'b01 && peak_lag[METER_W-3:0] != '0) ||
-         (commit_lag[METER_W-1:METER_W-2] == 2'b01 && commit_lag[METER_W-3:0] != '0));
+    peak_lagging = (loop_base_r[0].row.rate_class != '0) && in_lag_band(peak_lag);
+    commit_lagging = (loop_base_r[0].row.rate_class != '0) && in_lag_band(commit_lag);
   end
 
   logic any_uncorrectable;
@@ -510,13 +514,17 @@ module sk_meter
   always_comb begin
     op_row = current[0].row;
     case (loop_op_r)
-      OP_SWEEP: if (any_uncorrectable || lagging) op_row = FULL_ROW;
+      OP_SWEEP: begin
+        if (peak_lagging) op_row.peak_finish = loop_lag_peak_clock_r;
+        if (commit_lagging) op_row.commit_finish = loop_lag_commit_clock_r;
+        if (any_uncorrectable) op_row = FULL_ROW;
+      end
       OP_COMMAND: begin
         if (command_op_r == METER_OP_WRITE) op_row = command_row_r;
         else if (command_op_r == METER_OP_RESET) op_row = FULL_ROW;
         else if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
       end
-      default:  ;
+      default: ;
     endcase
   end
 
@@ -747,6 +755,47 @@ module sk_meter
                                                          i_class[lane].rate_class != '0);
     end
   end
+
+  // each finish value of a written sweep row as kept, or moved up to the clock
+  // of a key in the step's place when it lags by more than the re-base lag
+  logic [METER_W-1:0] place_peak_clock_r[METER_PROFILES];
+  logic [METER_W-1:0] place_commit_clock_r[METER_PROFILES];
+  meter_row_t swept_row;
+
+  always_ff @(posedge i_clk) begin
+    place_peak_clock_r   <= o_peak_clock;
+    place_commit_clock_r <= o_commit_clock;
+  end
+
+  function automatic logic [METER_W-1:0] swept(logic [METER_W-1:0] finish,
+                                               logic [METER_W-1:0] clock, logic live);
+    logic [METER_W-1:0] behind;
+    behind = clock - finish;
+    if (live && behind > METER_W'(METER_REBASE_LAG) && !behind[METER_W-1]) return clock;
+    return finish;
+  endfunction
+
+  always_comb begin
+    swept_row = current[0].row;
+    swept_row.peak_finish = swept(
+      current[0].row.peak_finish,
+      place_peak_clock_r[current[0].row.rate_class],
+      current[0].row.rate_class != '0
+    );
+    swept_row.commit_finish = swept(
+      current[0].row.commit_finish,
+      place_commit_clock_r[current[0].row.rate_class],
+      current[0].row.rate_class != '0
+    );
+  end
+
+  a_sweep_rebase :
+  assert property (disable iff (!i_rst_n) loop_op_r == OP_SWEEP && loop_record[0].valid &&
+      !any_uncorrectable |-> op_row == swept_row);
+
+  a_sweep_full_on_uncorrectable :
+  assert property (disable iff (!i_rst_n) loop_op_r == OP_SWEEP && loop_record[0].valid &&
+      any_uncorrectable |-> op_row == FULL_ROW);
 
   a_key_after_init :
   assert property (disable iff (!i_rst_n) |key_read |-> init_done);
