@@ -1,6 +1,6 @@
 # the meter's own files in the order of the design's file list
 METER_RTL := $(addprefix rtl/,$(filter sk_meter%.sv,$(shell sed -e 's|//.*||' rtl/sk_acl.f)))
-METER_UNIT_FILES := rtl/sk_pkg.sv rtl/sk_secded_enc.sv rtl/sk_secded_dec.sv rtl/sk_ram_macro_1r1w.sv \
+METER_UNIT_FILES := rtl/sk_pkg.sv rtl/sk_secded_enc.sv rtl/sk_secded_dec.sv rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_mux.sv \
 	rtl/sk_ram_1r1w.sv rtl/sk_macros.f $(METER_RTL) dv/unit/meter/sk_meter_tb.sv
 
 define meter_test
