@@ -75,15 +75,24 @@ def apply_key(row, rate_class, length, peak_clock, commit_clock, profile):
 
 
 def lag(row, peak_clock, commit_clock):
-    """True when the sweep rewrites the row full: a nonzero class lagging either clock
-    by more than 2^30."""
+    """(peak, commit): which finish values the sweep moves up to their clocks, those of
+    a nonzero class lagging their clock by more than 2^30."""
     if row.rate_class == 0:
-        return False
-    for finish, clock in ((row.peak, peak_clock), (row.commit, commit_clock)):
-        behind = (clock - finish) & MASK
-        if REBASE_LAG < behind < HALF:
-            return True
-    return False
+        return False, False
+    return tuple(
+        REBASE_LAG < (clock - finish) & MASK < HALF
+        for finish, clock in ((row.peak, peak_clock), (row.commit, commit_clock))
+    )
+
+
+def rebased(row, peak_clock, commit_clock):
+    """The row as a sweep step with these clocks writes it back."""
+    peak_lags, commit_lags = lag(row, peak_clock, commit_clock)
+    return Row(
+        row.rate_class,
+        peak_clock if peak_lags else row.peak,
+        commit_clock if commit_lags else row.commit,
+    )
 
 
 class Settings:
@@ -404,8 +413,8 @@ class MeterModel:
             self.unknown.discard(index)
         self.clean_all(index)
 
-    def sweep_rebase(self, index):
-        self.rows[index] = FULL
+    def sweep_rebase(self, index, peak_clock, commit_clock):
+        self.rows[index] = rebased(self.row(index), peak_clock, commit_clock)
 
     def residual_errors(self):
         return {key: kind for key, kind in self.errors.items() if kind != "maybe"}

@@ -561,24 +561,32 @@ async def two_failures(bench, pool, latency):
 
 @cocotb.test()
 async def rebase(dut):
-    """Rows written lagging their clocks by commands: the sweep rewrites exactly those
-    in the lag band, and keys meanwhile see the same colors."""
+    """Rows written lagging their clocks by commands: the sweep moves exactly the finish
+    values in the lag band up to their clocks and keeps the rest of the row, and keys
+    meanwhile see the same colors."""
     bench = await start(dut, "rebase", 5, sweep=False)
     rng = bench.rng
     bench.cover.declare(
         "rebase",
         ["peak_in_band", "commit_in_band", "at_quarter_kept", "at_half_kept", "below_half_rebased",
          "class0_kept", "other_class_clock", "moving_rebased", "moving_kept", "hit_during_sweep",
-         "lead_and_lag"],
+         "lead_and_lag", "lag_and_debt", "debt_key"],
     )
 
-    # classes 1 to 7 run for a while and then stop, so their clocks hold still
+    # classes 1 to 7 run for a while and then stop, so their clocks hold still, and
+    # one class keeps its peak clock running with its committed clock stopped
     profiles = [mm.Profile()] + [bench.random_profile("loose") for _ in range(1, 16)]
     await apply(bench, profiles)
     await bench.run(300)
     still = list(profiles)
     for k in range(1, 8):
         still[k] = mm.Profile(0, 0, profiles[k].peak_burst, profiles[k].commit_burst, False)
+    debt_class = rng.randrange(8, 16)
+    debt_profile = mm.Profile(
+        profiles[debt_class].peak_rate, 0, profiles[debt_class].peak_burst,
+        profiles[debt_class].commit_burst, False,
+    )
+    still[debt_class] = debt_profile
     await apply(bench, still)
     await bench.run(60)
 
@@ -595,6 +603,7 @@ async def rebase(dut):
         peak, commit = bench.settings.clocks(rate_class, bench.cycle)
         value = mm.Row(rate_class, (peak - peak_lag) & mm.MASK, (commit - commit_lag) & mm.MASK)
         cases.append((label, row, value))
+        return row
 
     for k in rng.sample(range(1, 8), 4):
         add("peak_in_band", k, quarter + 1, 0)
@@ -604,11 +613,23 @@ async def rebase(dut):
         add("below_half_rebased", k, half - 1, half - 1)
         add("class0_kept", 0, quarter + 99, quarter + 99)
         add("hit_during_sweep", k, quarter + rng.randrange(1 << 29), 0)
-        # a peak bucket in debt beside a committed bucket in the band is rewritten full
+        # a peak bucket in debt beside a committed bucket in the band keeps its debt
         add("lead_and_lag", k, -rng.randrange(1, 1 << 20), quarter + rng.randrange(1, 1 << 20))
     for k in rng.sample(range(8, 16), 3):
         add("moving_rebased", k, quarter + (1 << 28), 0)
         add("moving_kept", k, quarter - (1 << 28), 0)
+
+    # A peak finish in the band beside a committed bucket in debt, with the committed
+    # clock stopped. A later frame that a full committed bucket would pass is yellow
+    # only while the debt is kept.
+    debt_keys = {}
+    fits = min(debt_profile.peak_burst, debt_profile.commit_burst, 0xFFFF)
+    for _ in range(3):
+        length = rng.randrange(1, fits + 1)
+        debt = rng.randrange(debt_profile.commit_burst - length + 1, debt_profile.commit_burst + 1)
+        row = add("lag_and_debt", debt_class, quarter + rng.randrange(1, 1 << 20), -debt)
+        debt_keys[row] = length
+
     # the lag test must use the clock of the row's own class: rows in the band for
     # their own clock and out of it for another class's, and the reverse
     clocks = {k: bench.settings.clocks(k, bench.cycle) for k in range(1, 8)}
@@ -651,28 +672,79 @@ async def rebase(dut):
     await bench.idle_until_quiet()
     sweep_end = bench.cycle
 
+    # A step uses the clocks of a key accepted in its place, one loop stage behind
+    # the cycle it executes in. Every clock value of that window is a finish value
+    # that the sweep may write.
+    first = sweep_start - mm.STAGE_LOOP
+    window = {}
+
+    def swept_values(k, bucket):
+        if (k, bucket) not in window:
+            window[(k, bucket)] = {
+                bench.settings.clocks(k, cycle)[bucket] for cycle in range(first, sweep_end + 1)
+            }
+        return window[(k, bucket)]
+
     for label, row, value in cases:
         if row in touched:
             bench.cover.hit("rebase", label)
             continue
-        before = mm.lag(value, *bench.settings.clocks(value.rate_class, sweep_start))
-        after = mm.lag(value, *bench.settings.clocks(value.rate_class, sweep_end))
-        if before != after:
+        k = value.rate_class
+        start_clocks = bench.settings.clocks(k, first)
+        end_clocks = bench.settings.clocks(k, sweep_end)
+        before = mm.lag(value, *start_clocks)
+        after = mm.lag(value, *end_clocks)
+        exact = start_clocks == end_clocks
+        if exact:
+            bench.model.sweep_rebase(row, *start_clocks)
+        else:
             bench.model.unknown.add(row)
-        elif before:
-            bench.model.sweep_rebase(row)
         command = await bench.command(mm.READ, row)
         got = command.got
-        if before != after:
-            if got not in (value, mm.FULL):
-                bench.error(f"row {row} ({label}) read {got}, expected {value} or a full row")
+        good = got.rate_class == value.rate_class
+        for bucket, (kept, moved) in enumerate(zip((value.peak, value.commit), (got.peak, got.commit))):
+            if before[bucket] and after[bucket]:
+                good &= moved in swept_values(k, bucket)
+            elif before[bucket] or after[bucket]:
+                good &= moved == kept or moved in swept_values(k, bucket)
+            else:
+                good &= moved == kept
+        if not good:
+            bench.error(
+                f"row {row} ({label}) written {value} reads {got} after the sweep, clocks "
+                f"{start_clocks} to {end_clocks} in cycles {first} to {sweep_end}"
+            )
             continue
-        expected = mm.FULL if before else value
-        if got == expected:
-            bench.cover.hit("rebase", label)
-        kind = "rebased" if before else "kept"
-        if label.endswith(("kept", "rebased")) and not label.endswith(kind):
+        if not exact:
+            # any clock value of the window is at or behind every later clock, so a
+            # key after the sweep finds the same buckets whichever one was written
+            bench.model.sweep_rebase(row, *end_clocks)
+            if before == after:
+                bench.model.unknown.discard(row)
+        bench.cover.hit("rebase", label)
+        kind = "rebased" if any(before) else "kept"
+        if before == after and label.endswith(("kept", "rebased")) and not label.endswith(kind):
             bench.error(f"row {row} ({label}) lag test gave {kind}")
+
+    # one key of the row's class on each debt row, whose color the model gives
+    planned = {}
+    cursor = bench.cycle + 8
+    for row, length in debt_keys.items():
+        if row in bench.model.unknown:
+            continue
+        while not bench.slot_free(cursor):
+            cursor += 1
+        lane = rng.randrange(bench.lanes)
+        bench.plan[cursor] = planned_key(bench, row, lane, debt_class, length)
+        planned[(cursor, lane)] = row
+        cursor += rng.randrange(1, 4)
+    await bench.idle_until_quiet()
+    for (accepted, lane), row in planned.items():
+        if (accepted, lane) in bench.responses:
+            bench.cover.hit("rebase", "debt_key")
+        else:
+            bench.error(f"key on debt row {row} accepted {accepted} lane {lane} gave no response")
+        await bench.command(mm.READ, row)
     await bench.idle_until_quiet()
     bench.finish()
 
@@ -845,8 +917,8 @@ def check_race(bench, row, trial, results):
     bench.cover.hit("race_offset", f"{kind}_{trial['offset']:+d}")
     results.setdefault(trial["offset"], set()).add(f"{kind}_{first}")
 
-    # a failed key leaves a full row; otherwise the key finds a full or a lagging row
-    # of its class, which pass alike
+    # a failed key leaves a full row; otherwise the key finds its row lagging or with
+    # the peak finish re-based by the sweep, which pass alike
     profile = bench.settings.profile(trial["class"], accepted)
     peak, commit = bench.settings.clocks(trial["class"], accepted)
     if failed:
