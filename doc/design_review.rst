@@ -454,11 +454,12 @@ bits for a sweep pass of 524,288 cycles).
        writing a finish value that leads V5 by up to half the modulus. A host
        reset behind such a key goes wrong the same way.
      - high
-     - Reset, re-base and the rewrite after an uncorrectable read write class
-       0 with finish values 0, which every class reads as full, so no write
-       without a key needs a clock. The lag test uses the class of the row
-       read from memory, and a sweep step whose row forwarding replaces
-       writes nothing.
+     - Reset and the rewrite after an uncorrectable read write class 0 with
+       finish values 0, which every class reads as full, so neither needs a
+       clock. The lag test uses the class of the row read from memory, and a
+       finish value that lags is moved to that class's clock for a key in the
+       step's place, the rest of the row being kept. A sweep step whose row
+       forwarding replaces writes nothing.
      - ``top_meter_class_change`` (reset commands aimed at 1 to 6 cycles after
        the first key of the new class, and the first new-class key placed at
        25 offsets around the sweep's read of a lagging old-class row, each
