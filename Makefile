@@ -72,23 +72,24 @@ include dv/coverage.mk
 include syn/runs.mk
 include tools/pnr.mk
 
-# The capacity runs and the two-lane throughput run at full size take 15 to 30
-# minutes each on a loaded machine, more than CI's half hour allows beside the
-# other steps, so make test leaves them to make test-long. The two runs at the
-# default configuration follow them, because CI took 29 minutes with them on an
-# idle machine. top_rewrite_full_rate checks at 8,192 rules what
-# top_rewrite_target checks at 32,768, top_scrub_under_load rewrites and commits
-# a tree at full admitted load, and top_deep_walk_leaf4 walks every level at
-# 2,048 rules.
-TEST_LONG := top_lanes_full_rate top_route_capacity_default top_full_capacity top_rewrite_full_rate \
-	top_rewrite_target top_deep_walk
+# make test measures the throughput target at the smallest capacity that holds a
+# live tree and the 4,096-rule rewrite, one pipeline of 8,192 rules, with one lane
+# (top_rewrite_full_rate) and with two (top_lanes_rewrite_full_rate). The runs at
+# full size and the default configuration take 3 to 15 minutes each on an idle
+# machine and twice that beside CI's other steps, too long for its half hour, so
+# they are left to make test-long. In make test, top_route_capacity_small fills
+# the smallest route capacity and top_deep_walk_leaf4 walks every level at 2,048
+# rules.
+TEST_LONG := top_lanes_full_rate top_route_capacity_default top_full_capacity top_rewrite_target \
+	top_deep_walk
 RUN_TESTS ?= $(filter-out $(TEST_LONG),$(TESTS))
 KNOWN_FAILURES ?= dv/known_failures.txt
 
 # The longest runs start first, in the order of their run times on the simulator,
 # so that none of them is left running alone at the end.
-TEST_FIRST := top_lanes_full_rate top_route_capacity_default top_rewrite_target top_full_capacity top_rewrite_full_rate \
-	top_scrub_under_load top_commit_after_b top_retired_region_write top_bounds_image_race \
+TEST_FIRST := top_lanes_full_rate top_route_capacity_default top_rewrite_target top_full_capacity \
+	top_lanes_rewrite_full_rate top_rewrite_full_rate top_scrub_under_load top_commit_after_b \
+	top_retired_region_write top_bounds_image_race \
 	top_deep_walk_leaf4 top_reset_scrub_stats top_update_traffic top_deep_walk top_network_reset \
 	top_inject_traffic top_image_rate top_route_lookup top_commit_before_b \
 	top_scrub_rewrite_race model-py top_multi_tree top_last_free_region

@@ -12,18 +12,21 @@ fail.
 
 Tests are cocotb 2.1 with pyuvm and run on the simulator at fixed seeds with
 assertions on. The same tests run on Verilator to measure line and branch
-coverage. ``make test`` runs every registered test but six,
+coverage. ``make test`` runs every registered test but five,
 ``make test-NAME`` runs one in ``build/NAME``, and ``SIM=verilator`` selects
-Verilator. Four of them (``top_lanes_full_rate``,
-``top_route_capacity_default``, ``top_full_capacity`` and
-``top_rewrite_full_rate``) take 15 to 30 minutes each at their full sizes, so
-CI cannot run them within its half hour, and ``make test-long`` runs them
-apart, like the layout runs and the protocol models. The other two,
-``top_rewrite_target`` and ``top_deep_walk``, run at the default
-configuration, and CI took 29 minutes with them on an idle machine, so they
-run in ``make test-long`` too. ``top_scrub_under_load``, which rewrites and
-commits a tree at full admitted load, ``top_deep_walk_leaf4`` and
-``top_route_capacity_small`` stay in ``make test``.
+Verilator. The five (``top_lanes_full_rate``, ``top_rewrite_target``,
+``top_full_capacity``, ``top_route_capacity_default`` and ``top_deep_walk``)
+run at full size or at the default configuration and take 3 to 15 minutes
+each on an idle machine and twice that beside CI's other steps, so CI cannot
+run them within its half hour, and ``make test-long`` runs
+them apart, like the layout runs and the protocol models. ``make test``
+measures the throughput target at the smallest capacity that holds a live tree
+and the 4,096-rule rewrite (one pipeline of 8,192 rules, because at 4,096 rules
+222 of the rewrite's rules find no leaf slot), with one lane in
+``top_rewrite_full_rate`` and with two in ``top_lanes_rewrite_full_rate``.
+``top_scrub_under_load``, which rewrites and commits a tree at full admitted
+load while the scrubber runs, ``top_deep_walk_leaf4`` and
+``top_route_capacity_small`` also stay in ``make test``.
 
 Testbench
 ---------
@@ -418,9 +421,13 @@ Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
        commits back to back, a route select made current by a spill-only
        commit, and a table taking the region that a profile's tree left
        (2 trees).
-   * - ``top_rewrite_full_rate``
-     - Mixed IPv4 and IPv6 keys at seven in eight cycles while a tree image is
-       written and committed, with no slot refused (8,192 rules).
+   * - ``top_rewrite_full_rate``, ``top_lanes_rewrite_full_rate``
+     - Mixed IPv4 and IPv6 keys in every lane at seven beats in eight cycles
+       while a 4,096-rule tree image is written through the image port and
+       committed: no beat refused a slot, no key without its result, every
+       result at exactly L, keys near the commit point that see the new tree,
+       and the key and result counters (one pipeline of 8,192 rules, one lane
+       and two).
    * - ``top_rewrite_target``
      - The same with a 4,096-rule tree image and every result at exactly L
        (4 trees, 32,768 rules).
@@ -982,8 +989,9 @@ them still runs in ``make test``. They fall in two groups.
 The first group is left out for its cost, or because Verilator cannot run it
 as the simulator does: the sweep points at 4,096 rules and more,
 ``top_rewrite_target``, ``top_deep_walk`` and ``top_lanes_full_rate``, whose
-models are the largest, ``top_full_capacity``, ``top_rewrite_full_rate`` and
-``top_route_capacity_default``, whose runs are the longest,
+models are the largest, ``top_full_capacity``, ``top_rewrite_full_rate``,
+``top_lanes_rewrite_full_rate`` and ``top_route_capacity_default``, whose runs
+are the longest,
 ``top_stats_saturation`` and ``top_lanes_stats``, which write the statistics
 memories through the hierarchy that the coverage models leave hidden, and
 ``top_reset_known``, which needs a four-state simulator.

@@ -7,6 +7,8 @@ LANES_TWO_TREES := PROFILES=4 TREES=2 LEAF_SIZE=8 RULES=2048 SPILL=16 LANES=2
 LANES_TARGET := PROFILES=4 TREES=4 LEAF_SIZE=8 RULES=32768 SPILL=16 LANES=2
 LANES_STATS := PROFILES=4 TREES=1 LEAF_SIZE=8 RULES=1024 SPILL=16 LANES=2
 LANES_TWO_REGIONS := PROFILES=1 TREES=1 LEAF_SIZE=8 RULES=2048 SPILL=16 REGIONS=2 LANES=2
+# one pipeline at 8,192 rules holds a live set and the 4,096-rule shadow tree
+LANES_WIDE := PROFILES=4 TREES=1 LEAF_SIZE=8 RULES=8192 SPILL=16 LANES=2
 
 # name, python module, parameters, seed
 define lanes_test
@@ -26,6 +28,10 @@ $(eval $(call lanes_test,top_lanes_route,test_lanes_route,$(LANES_TWO_TREES),103
 # the throughput target keeps its sizes: four pipelines, 32,768 rules, a 4,096-rule rewrite
 $(eval $(call lanes_test,top_lanes_full_rate,test_lanes_full_rate,$(LANES_TARGET),100))
 top_lanes_full_rate_TIMEOUT := 2400
+
+# the same target at the smallest capacity that holds the rewrite, in make test
+$(eval $(call lanes_test,top_lanes_rewrite_full_rate,test_rewrite_full_rate,$(LANES_WIDE),116))
+top_lanes_rewrite_full_rate_TIMEOUT := 1800
 
 # errors in one lane's copy, statistics summed over the copies
 $(eval $(call lanes_test,top_lanes_ecc,test_lanes_ecc,$(LANES_SMALL),104))
