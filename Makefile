@@ -95,11 +95,20 @@ TEST_FIRST := top_lanes_full_rate top_route_capacity_default top_rewrite_target 
 	top_scrub_rewrite_race model-py top_multi_tree top_last_free_region
 TEST_ORDER = $(foreach t,$(TEST_FIRST),$(filter $(t),$(RUN_TESTS))) $(filter-out $(TEST_FIRST),$(RUN_TESTS))
 
+# With TEST_SHARED_RUNS naming the runs folder of a coverage run that began beside
+# it when TEST_SHARED_SINCE was written, as in CI, make test leaves the tests that
+# the coverage run makes at their own parameters (COVERAGE_SHARED) to it, and its
+# summary waits for their results there.
+TEST_SHARED = $(if $(TEST_SHARED_RUNS),$(filter $(COVERAGE_SHARED),$(RUN_TESTS)))
+TEST_OWN = $(strip $(filter-out $(TEST_SHARED),$(TEST_ORDER)))
+
 test: $(VENV_STAMP)
 	@rm -f $(foreach t,$(RUN_TESTS),$(BUILD)/$(t)/status)
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TEST_ORDER)) || true
+	@$(if $(TEST_OWN),$(MAKE) --no-print-directory -k $(addprefix test-,$(TEST_OWN)) || true)
 	@$(PYTHON) dv/scripts/test_summary.py --build $(BUILD) --known $(KNOWN_FAILURES) \
-	  --registered "$(TESTS)" $(RUN_TESTS)
+	  --registered "$(TESTS)" $(if $(TEST_SHARED),--shared "$(TEST_SHARED)" \
+	  --shared-build $(TEST_SHARED_RUNS) --since $(TEST_SHARED_SINCE) --wait $(COVERAGE_TIMEOUT)) \
+	  $(RUN_TESTS)
 
 test-long: $(VENV_STAMP)
 	@$(MAKE) --no-print-directory test RUN_TESTS="$(TEST_LONG)"
@@ -111,11 +120,12 @@ MUTANT_DRAW ?= 30
 
 # MUTANT_BASELINES names the build folder of a make test of the same tree that runs
 # beside this one, begun when MUTANT_BASELINES_SINCE was written; its results then
-# stand for the unchanged runs of the killing tests
+# stand for the unchanged runs of the killing tests that it runs on the simulator
 mutants: $(VENV_STAMP)
 	@$(PYTHON) dv/mutants/run.py --venv $(VENV) --registered "$(TESTS)" \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --build $(BUILD)/mutants \
-	  $(if $(MUTANT_BASELINES),--baselines $(MUTANT_BASELINES)) \
+	  $(if $(MUTANT_BASELINES),--baselines $(MUTANT_BASELINES) \
+	    --baseline-tests "$(filter-out $(TEST_SHARED),$(RUN_TESTS))") \
 	  $(if $(MUTANT_BASELINES_SINCE),--since $(MUTANT_BASELINES_SINCE)) $(MUTANTS)
 
 # tests built with two lanes, the only ones that reach a line elaborated at LANES = 2 alone

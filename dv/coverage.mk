@@ -38,6 +38,13 @@ COVERAGE_ON_LANES_TWO_TREES := top_lanes_patterns top_lanes_ecc top_lanes_image_
 	sweep_lanes_t2_l4_r1k_s32_p16 sweep_lanes_t4_l8_r2k_s16_p4 sweep_lanes_stats_t2_l8_r1k_s64_p64
 $(foreach t,$(COVERAGE_ON_LANES_TWO_TREES),$(eval $(t)_COVERAGE_PARAMS = $$(LANES_TWO_TREES)))
 
+# Tests that the coverage run makes at their own parameters. Beside a make test of
+# the same tree, as in CI, make test leaves them to the coverage run and counts
+# their results from it, so they are not run twice. Known failures are not among
+# them, because the list is kept for the simulator.
+COVERAGE_KNOWN = $(shell sed -e 's/\#.*//' $(KNOWN_FAILURES))
+COVERAGE_SHARED = $(filter-out $(COVERAGE_KNOWN),$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_COVERAGE_PARAMS),,$(t))))
+
 # Every test names its model as a prerequisite, so a model is built when the first
 # test that needs it is due, and tests start while other models still build. The
 # tests on the three top-level models go first, then the longest runs of make test,
@@ -64,6 +71,7 @@ coverage: $(VENV_STAMP)
 	@start=$$(date +%s); \
 	CCACHE_DIR=$(abspath $(COVERAGE_DIR))/ccache $(COVERAGE_MAKE) \
 	  $(addprefix test-,$(COVERAGE_ORDER)) > $(COVERAGE_DIR)/runs.log 2>&1; \
+	touch $(COVERAGE_RUNS)/done; \
 	echo "coverage: models and runs took $$(( $$(date +%s) - start )) s"
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory coverage-report
 

@@ -118,20 +118,22 @@ def run_baseline(test: str, root: Path, args: argparse.Namespace) -> tuple[str, 
 
 # Results of a make test of the same tree that runs beside this one, for the
 # killers: each status must be newer than the file that marks that run's start.
-# A test whose result has not come by the deadline gets its own unchanged run.
+# A test that this make test does not run, or whose result has not come by the
+# deadline, gets its own unchanged run.
 def shared_baselines(tests: list[str], root: Path, args: argparse.Namespace) -> dict:
     since = args.since.stat().st_mtime if args.since else 0.0
     deadline = time.monotonic() + args.timeout
+    ran = tests if args.baseline_tests is None else [t for t in tests if t in args.baseline_tests]
     found = {}
     while True:
-        for test in tests:
+        for test in ran:
             status = args.baselines / test / "status"
             if test in found or not status.is_file() or status.stat().st_mtime < since:
                 continue
             verdict, _, summary = status.read_text().strip().partition(" ")
             found[test] = ("passed" if verdict == "passed" else "failed",
                            f"{test}: {summary} (in make test)")
-        if len(found) == len(tests) or time.monotonic() > deadline:
+        if len(found) == len(ran) or time.monotonic() > deadline:
             break
         time.sleep(5)
     late = [test for test in tests if test not in found]
@@ -153,6 +155,8 @@ def main() -> int:
     parser.add_argument("--baselines", type=Path,
                         help="build folder of a make test of the same tree run beside this one")
     parser.add_argument("--since", type=Path, help="file written when that make test began")
+    parser.add_argument("--baseline-tests", type=str.split,
+                        help="the tests that that make test runs (default: every test)")
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row of a joined unit)")
     args = parser.parse_args()
 
