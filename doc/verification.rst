@@ -1035,12 +1035,12 @@ pipelines with two lanes) and one model each for ``csr_lanes2_small``,
 ``update_small``.
 
 In CI the coverage run and ``make test`` start together, and the tests that
-the coverage run makes at their own parameters (``COVERAGE_SHARED``, 13 tests)
-run only there. ``make test`` then counts their results from
-``build/coverage/runs``, marked ``(coverage run)`` in its summary, and counts a
-result that is missing or older than its own start as a failure. These tests
-therefore run on Verilator alone in CI, in two states. ``make test`` run on its
-own runs them on the simulator as before.
+the coverage run makes at their own parameters (``COVERAGE_SHARED``) run only
+there. ``make test`` then counts their results from ``build/coverage/runs``,
+marked ``(coverage run)`` in its summary, and counts a result that is missing
+or older than its own start as a failure. These tests therefore run in CI on
+Verilator alone, in two states. ``make test`` run on its own runs them on the
+simulator.
 
 The data of the passing runs is merged with ``verilator_coverage`` and
 reported per unit (one file of ``rtl/``), overall, and overall without the
