@@ -228,7 +228,7 @@ class Control:
         )
         assert self.reference.meter_read_seen(record, read), (
             f"meter read of rule {rule_id} in cycle {record.b_cycle} gave {read}, expected "
-            f"{sorted(str(row) for _, row in check.outcomes)}"
+            f"{check.outcomes}"
         )
         return MeterCommand(record.b_cycle, read)
 

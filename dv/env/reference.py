@@ -22,7 +22,7 @@ from skmodel.fields import (
     spill_from_stage_words,
 )
 from skmodel.meter import BURST_MAX, COLOR_NAMES, PROFILES, RATE_MAX, RED, MeterProfile, MeterRow
-from skmodel.metering import COMMAND_PLACE, FAIL, MEMORY_ID_METER, OP_READ, OP_WRITE, Open
+from skmodel.metering import COMMAND_PLACE, FAIL, MEMORY_ID_METER, OP_READ, OP_WRITE, Open, Outcomes
 from skmodel.refmodel import LATENCY, ModelError, RefModel
 
 from . import coverage
@@ -70,7 +70,8 @@ class MeterCommandCheck:
     op: int
     rule_id: int
     number: int | None = None
-    outcomes: set = field(default_factory=set)
+    outcomes: Outcomes = field(default_factory=lambda: Outcomes(()))
+    open: bool = False
 
 
 @dataclass
@@ -549,24 +550,25 @@ class Reference:
                 )
             row = MeterRow(*self.meter_fields)
         check.number, outcomes = self.model.meter_command(record.b_cycle, op, rule_id, row, injection)
-        responses = {response for response, _ in outcomes}
+        responses = outcomes.responses()
         if record.resp not in responses:
             self.error(
                 f"cycle {record.b_cycle}: METER_CMD {record.data:#x} answered {record.resp}, "
                 f"expected one of {sorted(responses)}"
             )
             return
-        check.outcomes = {outcome for outcome in outcomes if outcome[0] == record.resp}
+        check.outcomes = outcomes.restrict(record.resp)
+        check.open = outcomes.only() is None
         if op != OP_READ:
             return
-        rows = {row for _, row in check.outcomes}
-        if len(rows) == 1:
-            read = rows.pop()
-            self.meter_fields = [read.rate_class, read.peak_finish, read.commit_finish]
-        else:
+        read = check.outcomes.only()
+        if read is None:
             self.meter_fields = [None, None, None]
-        if len(check.outcomes) == 1 and len(outcomes) > 1:
-            self.model.meters.observe(check.number, rule_id, next(iter(check.outcomes)))
+            return
+        self.meter_fields = [read[1].rate_class, read[1].peak_finish, read[1].commit_finish]
+        if check.open:
+            self.model.meters.observe(check.number, rule_id, read)
+            check.open = False
 
     def meter_command_check(self, record):
         for check in reversed(self.meter_commands):
@@ -579,17 +581,17 @@ class Reference:
         model, whose open states it narrows. True when it is allowed."""
         check = self.meter_command_check(record)
         outcome = (record.resp, row)
-        if outcome not in check.outcomes:
-            allowed = sorted((str(row) for _, row in check.outcomes))
+        if not check.outcomes.allows(outcome):
             self.error(
                 f"cycle {record.b_cycle}: meter read of rule {check.rule_id} gave {row}, expected "
-                f"{' or '.join(allowed)}"
+                f"{check.outcomes}"
             )
             return False
         self.meter_fields = [row.rate_class, row.peak_finish, row.commit_finish]
-        if len(check.outcomes) > 1:
+        if check.open:
             self.model.meters.observe(check.number, check.rule_id, outcome)
-            check.outcomes = {outcome}
+            check.open = False
+            check.outcomes = Outcomes([outcome])
         return True
 
     def meter_row(self, rule_id):

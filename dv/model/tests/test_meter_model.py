@@ -165,7 +165,7 @@ def test_command_is_ordered_by_its_b_cycle():
     b = START + 100
     assert color(model.result(key(1, 800), b - 41)) == GREEN
     _, outcomes = model.meter_command(b, OP_READ, 1)
-    assert outcomes == {(OKAY, MeterRow(3, 800, 800))}
+    assert outcomes.only() == (OKAY, MeterRow(3, 800, 800))
     assert color(model.result(key(1, 800), b - 39)) == RED
 
     b += 100
@@ -211,6 +211,11 @@ def failed(result):
     return result == Result(tag=result.tag, err_uncorrectable=1, action=FAIL, next_hop=FAIL_HOP)
 
 
+def uncorrectable(bank, rule, lane=None, scrub=False):
+    lane = bank % 2 if lane is None else lane
+    return 1 << 31 | int(scrub) << 30 | lane << 24 | (0x48 + bank) << 16 | rule
+
+
 def test_one_lane_uncorrectable_row_fails_one_key_and_is_rewritten_full():
     model = metered_model()
     stage(model, peak=(0, 2000), commit=(0, 2000))
@@ -225,7 +230,7 @@ def test_one_lane_uncorrectable_row_fails_one_key_and_is_rewritten_full():
     assert model.meter_row(1) == FULL_ROW
     assert color(model.result(key(1, 2000), place + 7)) == GREEN
     assert color(model.result(key(1, 100), place + 30)) == RED
-    assert model.meter_log() == [1 << 31 | 0x48 << 16 | 1]
+    assert model.meter_log() == [uncorrectable(0, 1)]
     assert model.color_counts() == {13: 2, 14: 0, 15: 1}
 
 
@@ -253,74 +258,54 @@ def test_corrected_bank_of_the_other_writer_reports_at_every_read():
     assert len(model.meters.taken("corrected")) == 3
 
 
-def test_faulty_row_with_the_sweep_running_is_not_predicted():
-    model = metered_model(sweep=True)
-    place = inject(model, START, 1, (3, 4))
-    with pytest.raises(ModelError):
-        model.result(key(1, 0), place + 10)
+def test_read_command_reports_a_corrected_bank_and_writes_every_bank():
+    model = metered_model(lanes=2)
+    place = inject(model, START, 4, (9,), bank=2, row=MeterRow(3, 7, 8))
+    _, outcomes = model.meter_command(place + 100, OP_READ, 4)
+    assert outcomes.only() == (OKAY, MeterRow(3, 7, 8))
+    assert [report.word() for report in model.meters.taken("corrected")] == [uncorrectable(2, 4, scrub=True)]
+    model.beat(place + 80, [key(4, 0), None])
+    assert len(model.meters.taken("corrected")) == 1
 
 
-def test_corrected_row_with_the_sweep_running_gives_results_but_no_counts():
-    model = metered_model(sweep=True)
-    place = inject(model, START, 1, (3,))
-    assert color(model.result(key(1, 0), place + 10)) == GREEN
-    with pytest.raises(ModelError):
-        model.meter_corrected()
+def test_forwarded_read_command_reports_nothing_and_writes_every_bank():
+    model = metered_model(lanes=2)
+    place = inject(model, START, 4, (9, 10), bank=3)
+    _, outcomes = model.meter_command(START + 4, OP_READ, 4)
+    assert outcomes.only() == (OKAY, MeterRow(3, 0, 0))
+    assert color(model.beat(place + 30, [None, key(4, 0)])[1]) == GREEN
+    assert model.meter_log() == []
 
 
 def test_read_command_of_an_uncorrectable_row():
     model = metered_model()
     place = inject(model, START, 6, (0, 1), row=MeterRow(3, 9, 9))
     _, outcomes = model.meter_command(place + 60, OP_READ, 6)
-    assert outcomes == {(SLVERR, FULL_ROW)}
-    assert model.meter_log() == [1 << 31 | 1 << 30 | 0x48 << 16 | 6]
+    assert outcomes.only() == (SLVERR, FULL_ROW)
+    assert model.meter_log() == [uncorrectable(0, 6, scrub=True)]
     assert color(model.result(key(6, 0), place + 70)) == GREEN
 
 
-def repeat_failure(place):
+def test_two_lane_uncorrectable_read_is_repaired_without_changing_a_color():
     model = metered_model(lanes=2)
-    stage(model, peak=(0, 60_000), commit=(0, 60_000))
-    model.meter_apply(APPLIED)
-    inject(model, place + 40, 3, (10, 11), bank=1, row=MeterRow(3, 100, 100))
-    model.beat(place + 10, [key(5, 64), key(3, 64, tag=1)])
-    model.beat(place + 12, [None, key(3, 500)])
-    return model
-
-
-def test_two_lane_uncorrectable_read_and_its_repair():
-    model = metered_model(lanes=2)
-    stage(model, peak=(0, 60_000), commit=(0, 60_000))
+    stage(model, peak=(0, 3000), commit=(0, 1000))
     model.meter_apply(APPLIED)
     # bank 1 is writer 0's row that lane 1 reads
     place = inject(model, START, 3, (10, 11), bank=1, row=MeterRow(3, 100, 100))
     a = place + 10
     first, other = model.beat(a, [key(5, 64), key(3, 64, tag=1)])
     assert failed(other) and color(first) == GREEN
-    assert model.meter_log() == [1 << 31 | 1 << 24 | 0x49 << 16 | 3]
-    # taken by forwarding, whatever the repair did
-    assert color(model.beat(a + 2, [None, key(3, 500)])[1]) == GREEN
-    # a read of the memory before the repair fails again, one after it does not
-    with pytest.raises(ModelError):
-        model.beat(a + 9, [None, key(3, 500)])
-    model = repeat_failure(place)
-    choices = model.beat(a + 9, [None, key(3, 500)], choices=True)[1]
-    assert sorted((result.err_uncorrectable, result.color) for result in choices) == [(0, GREEN), (1, 0)]
-    open_lane = model.meter_outcomes[1][2]
-    model.meter_observe(open_lane, choices[0] if choices[0].err_uncorrectable else choices[1])
-    assert {world.repair for world in model.meters.worlds[3]} <= set(range(a + 10, a + 17))
-    with pytest.raises(ModelError):
-        model.meter_observe(open_lane, choices[0])
-
-
-def test_two_lane_repair_lands_within_its_limit():
-    model = metered_model(lanes=2)
-    place = inject(model, START, 3, (10, 11), bank=1)
-    a = place + 10
-    assert failed(model.beat(a, [None, key(3, 0)])[1])
-    for late in (a + 17, a + 30):
-        assert color(model.beat(late, [None, key(3, 0)])[1]) == GREEN
-        assert color(model.beat(late + 1, [key(3, 0), None])[0]) == GREEN
-    assert model.meter_row(3) == MeterRow(3, 0, 0)
+    assert model.meter_log() == [uncorrectable(1, 3)]
+    # forwarded from the failing key, then from the repair, then read from the
+    # repaired banks, always on the row that the failure left full
+    results = [
+        model.beat(a + 2, [None, key(3, 700)])[1],
+        model.beat(a + 9, [None, key(3, 700)])[1],
+        model.beat(a + 30, [None, key(3, 1000)])[1],
+        model.beat(a + 31, [key(3, 700), None])[0],
+    ]
+    assert [color(result) for result in results] == [GREEN, YELLOW, YELLOW, RED]
+    assert model.meter_row(3) == MeterRow(3, 2400, 700)
     assert len(model.meter_log()) == 1
 
 
@@ -332,66 +317,182 @@ def test_failed_lane_zero_passes_a_full_row_to_lane_one():
     first, second = model.beat(place + 10, [key(2, 100), key(2, 700)])
     assert failed(first)
     assert color(second) == YELLOW
-    # the repair writes the full row, so whether lane 1's update survives it is open
-    assert model.meters.rows(2) == {FULL_ROW, MeterRow(3, 700, 0)}
-    with pytest.raises(ModelError):
-        model.meter_row(2)
-    later = model.beat(place + 60, [None, key(2, 400)], choices=True)[1]
-    assert sorted(result.color for result in later) == [GREEN, RED]
-    model.meter_observe(model.meter_outcomes[1][2], [result for result in later if result.color == GREEN][0])
-    assert model.meter_row(2) == MeterRow(3, 400, 400)
+    # the repair writes the row that lane 1 left
+    assert model.meter_row(2) == MeterRow(3, 700, 0)
+    assert color(model.beat(place + 60, [None, key(2, 400)])[1]) == RED
+    assert color(model.beat(place + 80, [key(2, 300), None])[0]) == GREEN
+    assert model.meter_row(2) == MeterRow(3, 1000, 300)
 
 
-def test_second_uncorrectable_read_while_a_repair_may_wait():
+def two_faulty_rows(lanes_first=(None, 3), bank=1):
     model = metered_model(lanes=2)
-    first = inject(model, START, 3, (10, 11), bank=1)
+    first = inject(model, START, 3, (10, 11), bank=bank)
     inject(model, START + 1, 4, (10, 11), bank=1)
-    model.beat(first + 10, [None, key(3, 0)])
-    with pytest.raises(ModelError):
-        model.beat(first + 14, [None, key(4, 0)])
+    return model, first + 10
 
 
-def test_repair_takes_no_cycle_with_a_key():
-    model = metered_model(lanes=2)
-    place = inject(model, START, 3, (10, 11), bank=1)
-    a = place + 10
-    for cycle in range(a + 1, a + 17):
-        if cycle != a + 9:
-            model.meters.key_cycle(cycle)
+def test_second_row_queues_its_repair_after_a_cycle_without_a_key():
+    model, a = two_faulty_rows()
     assert failed(model.beat(a, [None, key(3, 0)])[1])
-    assert {world.repair for world in model.meters.worlds[3]} == {a + 9}
+    assert failed(model.beat(a + 2, [None, key(4, 0)])[1])
+    assert color(model.beat(a + 20, [None, key(4, 0)])[1]) == GREEN
+    assert model.meter_log() == [uncorrectable(1, 3), uncorrectable(1, 4)]
 
 
-def test_sweep_may_rebase_a_lagging_row():
+def test_no_second_repair_while_one_waits():
+    model, a = two_faulty_rows()
+    assert failed(model.beat(a, [None, key(3, 0)])[1])
+    model.beat(a + 1, [key(5, 0), None])
+    assert failed(model.beat(a + 2, [None, key(4, 0)])[1])
+    # bank 1 keeps its fault until writer 0 writes it or a repair does
+    assert failed(model.beat(a + 20, [None, key(4, 0)])[1])
+    assert color(model.beat(a + 40, [None, key(4, 0)])[1]) == GREEN
+    assert model.meter_log() == [uncorrectable(1, 3), uncorrectable(1, 4), uncorrectable(1, 4)]
+
+    model, a = two_faulty_rows()
+    model.beat(a, [None, key(3, 0)])
+    model.beat(a + 1, [key(5, 0), None])
+    model.beat(a + 2, [None, key(4, 0)])
+    assert color(model.beat(a + 10, [key(4, 0), None])[0]) == GREEN
+    assert color(model.beat(a + 20, [None, key(4, 0)])[1]) == GREEN
+
+
+def test_free_cycle_held_by_an_unmetered_key_is_not_predicted():
+    model, a = two_faulty_rows()
+    model.beat(a, [None, key(3, 0)])
+    model.beat(a + 1, [key(9, 0), None])
+    with pytest.raises(ModelError):
+        model.beat(a + 2, [None, key(4, 0)])
+
+
+def test_lane_zero_takes_the_repair_when_both_lanes_fail():
+    model = metered_model(lanes=2)
+    # bank 2 is read by lane 0, bank 1 by lane 1
+    inject(model, START, 3, (10, 11), bank=2)
+    place = inject(model, START + 1, 4, (10, 11), bank=1)
+    a = place + 10
+    assert all(failed(result) for result in model.beat(a, [key(3, 0), key(4, 0)]))
+    assert model.meters.lost == 1
+    assert color(model.beat(a + 20, [key(3, 0), None])[0]) == GREEN
+    assert failed(model.beat(a + 21, [None, key(4, 0)])[1])
+    assert color(model.beat(a + 40, [None, key(4, 0)])[1]) == GREEN
+    assert model.meter_log() == [uncorrectable(1, 4), uncorrectable(1, 4)]
+
+
+def test_faulty_row_with_the_sweep_running_takes_either_order():
+    model = metered_model(sweep=True)
+    stage(model, peak=(0, 1000), commit=(0, 500))
+    model.meter_apply(APPLIED)
+    place = inject(model, START, 1, (3, 4), row=MeterRow(3, 900, 900))
+    choices = model.beat(place + 10, [key(1, 400)], choices=True)[0]
+    assert sorted((result.err_uncorrectable, result.color) for result in choices) == [(0, GREEN), (1, 0)]
+    model.meter_observe(model.meter_outcomes[0][2], [result for result in choices if result.metered][0])
+    assert model.meter_row(1) == MeterRow(3, 400, 400)
+    with pytest.raises(ModelError):
+        model.meter_log()
+
+    model = metered_model(sweep=True)
+    stage(model, peak=(0, 1000), commit=(0, 500))
+    model.meter_apply(APPLIED)
+    place = inject(model, START, 1, (3, 4), row=MeterRow(3, 900, 900))
+    choices = model.beat(place + 10, [key(1, 400)], choices=True)[0]
+    model.meter_observe(model.meter_outcomes[0][2], [result for result in choices if failed(result)][0])
+    assert model.meter_row(1) == FULL_ROW
+    assert color(model.result(key(1, 400), place + 30)) == GREEN
+
+
+def test_sweep_must_rewrite_a_faulty_row_within_its_visit():
+    model = metered_model(sweep=True)
+    place = inject(model, START, 1, (3, 4), row=MeterRow(3, 900, 900))
+    with pytest.raises(ModelError):
+        model.result(key(1, 0), place + 16 * RULES)
+    model = metered_model(sweep=True)
+    place = inject(model, START, 1, (3, 4), row=MeterRow(3, 900, 900))
+    assert color(model.result(key(1, 0), place + 16 * RULES + 2000)) == GREEN
+
+
+def test_corrected_row_with_the_sweep_running_gives_results_but_no_counts():
+    model = metered_model(sweep=True)
+    place = inject(model, START, 1, (3,))
+    assert color(model.result(key(1, 0), place + 10)) == GREEN
+    with pytest.raises(ModelError):
+        model.meter_corrected()
+
+
+# re-base by the sweep
+
+
+def clocks(model, cycle):
+    return model.meters.clocks.clocks(3, cycle)
+
+
+def test_sweep_may_move_a_lagging_finish_to_its_clock():
     model = metered_model(sweep=True)
     stage(model, peak=(64, 1000), commit=(64, 1000))
     model.meter_apply(APPLIED)
     b = START + 40
-    peak, commit = model.meters.clocks.clocks(3, b - 40)
+    peak, commit = clocks(model, b - 40)
     lagging = MeterRow(3, (peak - (1 << 30) - 5000) % (1 << 32), (commit - (1 << 30) - 5000) % (1 << 32))
     model.meter_command(b, OP_WRITE, 1, lagging)
     number, outcomes = model.meter_command(b + 100, OP_READ, 1)
-    assert outcomes == {(OKAY, lagging), (OKAY, FULL_ROW)}
-    model.meters.observe(number, 1, (OKAY, FULL_ROW))
-    assert model.meter_row(1) == FULL_ROW
+    assert outcomes.only() is None
+    assert outcomes.allows((OKAY, lagging)) and not outcomes.allows((OKAY, FULL_ROW))
+    # steps fall between the write's window and the read
+    for place, allowed in ((b - 35, False), (b - 34, True), (b + 59, True), (b + 60, False)):
+        assert outcomes.allows((OKAY, MeterRow(3, *clocks(model, place)))) == allowed, place
+    # one step moves both finish values
+    assert not outcomes.allows((OKAY, MeterRow(3, clocks(model, b)[0], clocks(model, b + 1)[1])))
+    assert not outcomes.allows((OKAY, MeterRow(3, clocks(model, b)[0], lagging.commit_finish)))
+    model.meters.observe(number, 1, (OKAY, MeterRow(3, *clocks(model, b))))
+    assert model.meter_row(1) == MeterRow(3, *clocks(model, b))
+
     # exactly 2^30 behind, read back by forwarding before the clocks move on
-    peak, commit = model.meters.clocks.clocks(3, b + 160)
+    peak, commit = clocks(model, b + 160)
     edge = MeterRow(3, (peak - (1 << 30)) % (1 << 32), (commit - (1 << 30)) % (1 << 32))
     model.meter_command(b + 200, OP_WRITE, 2, edge)
-    assert model.meter_command(b + 204, OP_READ, 2)[1] == {(OKAY, edge)}
+    assert model.meter_command(b + 204, OP_READ, 2)[1].only() == (OKAY, edge)
     assert color(model.result(key(2, 1000), b + 166)) == GREEN
 
 
-def test_rebase_that_would_change_a_color_is_not_predicted():
-    model = metered_model(sweep=True)
-    # committed clock stopped, so the committed bucket keeps its debt
-    stage(model, peak=(64, 1000), commit=(0, 1000))
+def still_model(row, sweep=True):
+    """Profile 3 with rate 0, so its clocks stay at 0, and rule 1 written with ``row``."""
+    model = metered_model(sweep=sweep)
+    stage(model, peak=(0, 1000), commit=(0, 1000))
     model.meter_apply(APPLIED)
-    peak, commit = model.meters.clocks.clocks(3, START)
-    row = MeterRow(3, (peak - (1 << 30) - 9) % (1 << 32), (commit + 900) % (1 << 32))
-    model.meter_command(START + 40, OP_WRITE, 1, row)
-    with pytest.raises(ModelError):
-        model.result(key(1, 500), START + 100)
+    model.meter_command(START, OP_WRITE, 1, row)
+    return model
+
+
+def test_rebase_keeps_the_debt_of_the_other_bucket():
+    row = MeterRow(3, (-(1 << 30) - 1) % (1 << 32), 100)
+    model = still_model(row)
+    number, outcomes = model.meter_command(START + 1000, OP_READ, 1)
+    assert outcomes.allows((OKAY, row)) and outcomes.allows((OKAY, MeterRow(3, 0, 100)))
+    assert not outcomes.allows((OKAY, MeterRow(3, 0, 0)))
+    # the committed bucket's debt shows whatever the sweep did
+    assert color(model.result(key(1, 950), START + 1000)) == YELLOW
+    model.meters.observe(number, 1, (OKAY, MeterRow(3, 0, 100)))
+    assert model.meter_row(1) == MeterRow(3, 950, 100)
+
+    # a whole visit with the sweep surely on moves it
+    model = still_model(row)
+    place = RULES + 16 + 64 + 16 * RULES + 10
+    _, outcomes = model.meter_command(place + 40, OP_READ, 1)
+    assert not outcomes.allows((OKAY, row)) and outcomes.allows((OKAY, MeterRow(3, 0, 100)))
+
+    # never with the sweep off
+    model = still_model(row, sweep=False)
+    assert model.meter_command(START + 1000, OP_READ, 1)[1].only() == (OKAY, row)
+
+
+def test_finish_lagging_by_half_the_modulus_is_never_moved():
+    row = MeterRow(3, 1 << 31, (1 << 32) - (1 << 31) + 1)
+    model = still_model(row)
+    number, outcomes = model.meter_command(START + 1000, OP_READ, 1)
+    assert outcomes.allows((OKAY, MeterRow(3, 1 << 31, 0)))
+    assert not outcomes.allows((OKAY, MeterRow(3, 0, 0)))
+    # a 2^31 lag reads as leading, so the key is red
+    assert color(model.result(key(1, 10), START + 1000)) == RED
 
 
 def test_speed_of_metered_beats():
