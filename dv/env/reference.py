@@ -55,7 +55,7 @@ METER_CLOCKS = (0x14, 0x18)
 METER_APPLY_SPACING = 40
 METER_APPLY_LIMIT = 48
 METER_COMMAND_LIMIT = 64
-# initialization ends one cycle per row of the deepest memory after reset, give or take a few
+# the meter rows are initialized within RULES + 16 cycles of the end of reset
 METER_INIT_SLACK = 16
 CLASS_MASK = 0xF
 FINISH_MASK = 0xFFFFFFFF
@@ -524,8 +524,7 @@ class Reference:
         check = MeterCommandCheck(record, op, rule_id)
         self.meter_commands.append(check)
         refused = rule_id >= self.geometry.rules or op == 3
-        deepest = max([self.geometry.rules] + [self.geometry.depth(target) for target in range(IMAGE_TARGETS)])
-        started = max(record.aw_cycle, self.reset_cycle + deepest + METER_INIT_SLACK)
+        started = max(record.aw_cycle, self.reset_cycle + self.geometry.rules + METER_INIT_SLACK)
         if record.b_cycle - started > METER_COMMAND_LIMIT:
             self.error(
                 f"cycle {record.b_cycle}: METER_CMD {record.data:#x} B came "
