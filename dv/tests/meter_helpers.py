@@ -22,7 +22,7 @@ FRACTION_BITS = 24
 METER_MODULUS = 1 << 32
 HALF_MODULUS = 1 << 31
 REBASE_LAG = 1 << 30
-# the largest lag that a live row reaches before the sweep rewrites it
+# the largest lag that a live row reaches before the sweep moves it
 LARGEST_LAG = (1 << 30) + (1 << 26) + (1 << 25)
 # a command whose B is first offered in cycle b stands where a key accepted in b - 40 would
 COMMAND_HOLE = 40

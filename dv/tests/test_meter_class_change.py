@@ -64,11 +64,12 @@ class MeterClassChange(MeterTest):
     cycle it takes is learned from read commands first.
 
     With the sweep on and no other traffic, the rule's row is written with the old
-    class lagging its clock by more than 2^30, which the sweep rewrites full, and
-    the first new-class key is placed at 25 offsets around the end of a sweep pass,
-    one per pass, measured from METER_SWEEP. The rule is the last row of a pass,
-    so the pass ends right after the sweep reads it. A later key shows the row that
-    was left, which a wrong rewrite over the key's update would have made full."""
+    class lagging its clock by more than 2^30, which the sweep moves up to the old
+    class's clock, and the first new-class key is placed at 25 offsets around the
+    end of a sweep pass, one per pass, measured from METER_SWEEP. The rule is the
+    last row of a pass, so the pass ends right after the sweep reads it. A later
+    key shows the row that was left, whose debt a sweep write over the key's
+    update would have cleared."""
 
     async def body(self):
         assert self.lanes == 1, "the test is set for one lane"

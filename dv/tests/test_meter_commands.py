@@ -41,7 +41,7 @@ OFFSETS = (-42, -41, -39, -38)
 COMMANDS = 90
 COMMAND_GAP = (0, 24)
 PASS_LIMIT = 30_000
-LAGS = 6
+LAGS = 7
 
 
 @pyuvm.test()
@@ -54,10 +54,11 @@ class MeterCommands(MeterTest):
 
     Then rows written by commands with finish values behind their class's clocks:
     by 2^30 + 1, by exactly 2^30, by just under half the modulus in one bucket
-    only, by half the modulus, and on a running clock. After two sweep passes a
-    read shows each row rewritten full exactly when it lagged either clock by
-    more than 2^30 and less than 2^31, and keys on the rows are colored as the
-    model says."""
+    only, beside a committed bucket in debt, by half the modulus, and on a
+    running clock. After two sweep passes a read shows each finish value moved
+    up to its clock exactly when it lagged by more than 2^30 and less than 2^31,
+    and the other finish value of the row kept, and keys on the rows are colored
+    as the model says."""
 
     async def body(self):
         rules = self.parameters["RULES"]
@@ -112,7 +113,7 @@ class MeterCommands(MeterTest):
 
     async def random_row(self):
         """A row of the hot rule's class, or now and then of another class, close to
-        the clocks of its class, so the sweep never rewrites it."""
+        the clocks of its class, so the sweep never moves it."""
         rng = self.rng
         rate_class = FOREIGN_CLASS if rng.random() < 0.25 else HOT_CLASS
         peak, commit = await self.control.meter_clock(rate_class)
@@ -132,41 +133,45 @@ class MeterCommands(MeterTest):
         }
 
     async def rebase(self):
+        """Profile 6 has rate 0, so its clocks stay at 0 and a moved finish value
+        reads 0."""
         control = self.control
         still = self.lagging[:-1]
-        cases = [
-            (REBASE_LAG + 1, REBASE_LAG + 1, True),
-            (REBASE_LAG, REBASE_LAG, False),
-            (HALF_MODULUS - 1, 0, True),
-            (100, REBASE_LAG + (1 << 20), True),
-            (HALF_MODULUS, HALF_MODULUS, False),
+        lags = [
+            (REBASE_LAG + 1, REBASE_LAG + 1),
+            (REBASE_LAG, REBASE_LAG),
+            (HALF_MODULUS - 1, 0),
+            (100, REBASE_LAG + (1 << 20)),
+            (REBASE_LAG + 5, -1000),
+            (HALF_MODULUS, HALF_MODULUS),
         ]
         rows = {}
-        for rule_id, (peak_lag, commit_lag, rewritten) in zip(still, cases):
-            rows[rule_id] = (
-                MeterRow(STILL_CLASS, (-peak_lag) % METER_MODULUS, (-commit_lag) % METER_MODULUS),
-                rewritten,
-            )
+        for rule_id, lag in zip(still, lags):
+            row = MeterRow(STILL_CLASS, *((-value) % METER_MODULUS for value in lag))
+            moved = [0 if REBASE_LAG < value < HALF_MODULUS else -value % METER_MODULUS for value in lag]
+            rows[rule_id] = (row, MeterRow(STILL_CLASS, *moved))
         moving = self.lagging[-1]
         peak, commit = await control.meter_clock(MOVING_CLASS)
         lag = REBASE_LAG + 50_000
-        rows[moving] = (
-            MeterRow(MOVING_CLASS, (peak - lag) % METER_MODULUS, (commit - lag) % METER_MODULUS),
-            True,
-        )
-        passes = await control.read(regs.METER_SWEEP)
+        rows[moving] = (MeterRow(MOVING_CLASS, (peak - lag) % METER_MODULUS, (commit - lag) % METER_MODULUS), None)
         for rule_id, (row, _) in rows.items():
             await meter_command(control, OP_WRITE, rule_id, row)
+        # the second pass counted after the writes visits every row after them
+        passes = await control.read(regs.METER_SWEEP)
         start = cycle_now()
         while (await control.read(regs.METER_SWEEP) - passes) % (1 << 32) < 2:
             assert cycle_now() - start < PASS_LIMIT, "the sweep did not complete two passes"
             await wait_cycles(self.dut, 64)
-        for rule_id, (row, rewritten) in rows.items():
+        for rule_id, (row, wanted) in rows.items():
             _, read = await meter_command(control, OP_READ, rule_id)
-            wanted = MeterRow(0, 0, 0) if rewritten else row
+            if wanted is None:
+                # both clocks of profile 7 run alike, and a whole pass has moved both finish values
+                assert read.peak_finish == read.commit_finish != row.peak_finish, (
+                    f"rule {rule_id} written as {row} reads {read} after two sweep passes"
+                )
+                continue
             assert read == wanted, (
-                f"rule {rule_id} written as {row} reads {read} after two sweep passes, "
-                f"expected {wanted}"
+                f"rule {rule_id} written as {row} reads {read} after two sweep passes, expected {wanted}"
             )
         keys = [self.maker.key(rule_id, 1000) for rule_id in rows]
         await self.send_keys([(key, key.to_int()) for key in keys])

@@ -38,7 +38,7 @@ class MeterPassTest(MeterTest):
     """The pass test of a bucket on rows set by meter write commands: frames longer
     than the burst on lagging and on leading rows, frames of length 0, frames at
     exactly the tokens a leading row holds, and a 16 MiB burst on rows lagging by
-    2^30, by the largest lag a live row reaches before the sweep rewrites it, and
+    2^30, by the largest lag a live row reaches before the sweep moves it, and
     just below and at half the modulus, where a full bucket must still pass any
     frame. Profiles 5 and 6 have rate 0, so their clocks stay at 0 and each lag is
     exact. Profile 7 has a running clock."""
