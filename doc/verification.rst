@@ -134,20 +134,32 @@ specification gives it (``skmodel/meter.py`` for the arithmetic, clocks and
 profiles, ``skmodel/metering.py`` for the state of each meter). Keys are
 applied in acceptance order, lane 0 before lane 1, with the clocks and
 profiles of their acceptance cycle, and a meter command at b - 40 for a B first
-offered in cycle b. The meter banks are kept only for rows that an injection
-made faulty: a key reads the banks unless an update of its meter lies within
-``METER_WINDOW`` cycles before it, or lane 0 of its beat is on the same meter,
-and the failure, the full row, the repair at two lanes and the reports follow
-from what it decodes. Where the specification leaves the outcome open (when the
-sweep visits or re-bases a row, in which cycle a repair lands and whether it
-writes the full row or the row it finds), the model keeps every possible state
-of that meter. A result or a meter read that differs between them is accepted
-in any of its allowed forms, and the one the block gave narrows the states. An
-outcome that no rule decides (a read that may decode either of two different
-rows) stops the test with ``ModelError``. A test that injects errors into the
-meter banks clears ``METER_CONTROL.SWEEP`` first, because the model cannot
-tell when the sweep would find them, or tells the model when the sweep has
-logged a row (``meter_sweep_rewrote``).
+offered in cycle b. For each meter the model keeps the row in key order and,
+for rows that an injection made faulty, the error of each bank. A key reads
+the banks unless an update of its meter lies within ``METER_WINDOW`` cycles
+before it, or lane 0 of its beat is on the same meter, and the failure, the
+full row and the reports follow from what it decodes. Each key writes the
+banks of its writer lane, and every command the four banks. At two lanes a
+failed read queues a repair unless one still waits. The repair writes every
+bank and is forwarded until it lands, so it never changes a color. Whether an
+earlier repair still waits is known when a cycle without a key, or only cycles
+with metered keys, lie between the two failures, and otherwise the model stops
+with ``ModelError``.
+
+Two outcomes depend on the sweep's timing, which the specification leaves
+free. While the sweep may run over a faulty row, a key or a read may come
+before or after the step that rewrites it, so the model keeps both states of
+that meter. A result that differs between them is accepted in either form, and
+the one the block gave drops the other state. A re-base moves a lagging finish
+value to the clock of an unknown step place and never changes a color, so a
+read of such a row may return the value the updates left or the clock at any
+place where the first step could have moved it, one step moving both values
+of a row when both lag. The value read back then stands. Each state ends
+where the sweep's bound of 16 ``RULES`` cycles per visit forces the step. A test
+that injects errors into the meter banks clears ``METER_CONTROL.SWEEP`` first,
+because error reports are not predicted while the sweep may find them, or
+reads the row back, or tells the model when the sweep has logged a row
+(``meter_sweep_rewrote``).
 
 A plain byte token bucket of the two-rate three-color marker
 (``skmodel/token_bucket.py``), which shares nothing with the meter model, checks
@@ -742,7 +754,16 @@ rules or with beats that carry no key. A profile whose rates are 0 keeps its
 clocks at 0, so the rows that a test writes with a meter write command hold
 exactly the tokens it chooses. All fourteen passed on the simulator at their
 registered seeds, each in 22 to 200 s of wall-clock time with its build
-(``top_meter_rate`` the longest). None of them has run on Verilator, so their
+(``top_meter_rate`` the longest), before the specification settled the
+repair, the banks that commands write and the re-base. Since then
+``top_meter_banks``, ``top_meter_ecc``, ``top_meter_commands``,
+``top_meter_class_change``, ``top_meter_action_fail``, ``top_meter_reset`` and
+``top_meter_reset_lanes2`` were run again. ``top_meter_commands`` fails,
+because the sweep rewrites a lagging row full (it is listed in
+``dv/known_failures.txt``), and ``top_meter_banks`` fails on this RTL, where a
+key right after a failed read takes the row from before the failure, and
+passed with the change that forwards the repair entries until their repairs
+have read. The others passed. None of them has run on Verilator, so their
 line and branch coverage and their Verilator run times are not known.
 
 .. list-table::
@@ -765,7 +786,7 @@ line and branch coverage and their Verilator run times are not known.
        the burst on rows lagging and leading their clocks, frames of length 0,
        frames of exactly the tokens that a leading row holds and one byte
        more, and a 16 MiB burst on rows lagging by 2^30, by the largest lag a
-       live row reaches before the sweep rewrites it, and by up to one byte
+       live row reaches before the sweep moves it, and by up to one byte
        less than half the modulus, where a full bucket passes any frame, and by
        half the modulus, where the row reads as leading. Each case is also
        checked to give the colors it is built for, and the row is read back.
@@ -785,10 +806,11 @@ line and branch coverage and their Verilator run times are not known.
        keys at full load, until each kind of command has keys on the rule
        accepted at b - 42, b - 41, b - 39 and b - 38 of its B. Then rows
        written with finish values behind their class's clocks by 2^30 + 1,
-       exactly 2^30, just under half the modulus in one bucket only and half
-       the modulus, and one on a running clock, read back after two sweep
-       passes: rewritten full exactly when they lag by more than 2^30 and
-       less than 2^31.
+       exactly 2^30, just under half the modulus in one bucket only, beside a
+       committed bucket in debt, and by half the modulus, and one on a running
+       clock, read back after two sweep passes: each finish value is moved up
+       to its clock exactly when it lags by more than 2^30 and less than
+       2^31, and the other one is kept.
    * - ``top_meter_apply``
      - Pairs of ``METER_APPLY`` writes at full load, the second right behind
        the first, with and without new settings staged between them, until
@@ -812,13 +834,15 @@ line and branch coverage and their Verilator run times are not known.
      - Review row 25. A double-bit error in each of the four banks, in the
        data bits and with the tag bit, written by a meter write command. The
        first key comes in the lane that reads the bad bank, alone in its beat,
-       and beats follow at every distance from 1 to 8 cycles with keys in both
-       lanes and in either lane alone, then more after the repair. One result
-       fails and one ``UE_LOG`` entry names the bank, the reader lane and the
-       row. The specification lets the repair fall anywhere in the 16 cycles
-       after the failing key, and so overwrite or keep the updates of the keys
-       before it, so the frames are far below the bursts and every metered key
-       is green whatever the repair overwrote.
+       among keys on other rules in every admitted cycle, so the repair waits
+       1 to 7 cycles for a cycle without a key. The first beat on the rule
+       after it comes 1 to 12 cycles later, once for each distance with keys
+       in both lanes, in lane 0 and in lane 1, and so meets the failing key's
+       window, the waiting repair or the repaired banks. More beats follow in
+       both lanes. The buckets are small, so the keys after the failure are
+       green, yellow and red. One result fails each time, one ``UE_LOG`` entry
+       names the bank, the reader lane and the row, and the row read back
+       matches the model.
    * - ``top_meter_action_fail``
      - Review row 27. Both lanes on one metered rule with lane 1's copy of the
        rule's action word uncorrectable, then, after a commit, lane 0's copy.
