@@ -387,8 +387,8 @@ class Meters:
 
     def _visit_due(self, intervals):
         """The place by which the sweep must have visited a row that lies in
-        ``intervals`` (quiet places at which the sweep surely runs), or None:
-        a visit comes within 16 RULES cycles plus one for each repair."""
+        ``intervals`` (quiet places at which the sweep surely runs), or None.
+        A visit comes within 16 RULES cycles plus one for each repair."""
         for first, last in intervals:
             bound = SWEEP_VISIT * self.rules
             while True:
@@ -563,12 +563,13 @@ class Meters:
         step that rewrote a faulty row."""
         if world.banks is None:
             return [(world, False)]
-        first = (world.corrupted if world.last is None else world.last + WINDOW + 1)
+        first = world.corrupted if world.last is None else world.last + WINDOW + 1
         views = []
         gap = [(first, cycle - 1)]
         if self._visit_due(_intersect(self._sweep_spans(True), gap)) is None:
             views.append((world, False))
-        if self.sweep_possible(first, cycle - 1):
+        places = _intersect(self._sweep_spans(False), gap)
+        if any(place not in self.taken_cycles for start, end in places for place in range(start, end + 1)):
             row = FULL_ROW if UNCORRECTABLE in world.banks else world.row
             written = (cycle, cycle) if row != world.row else world.written
             views.append((replace(world, row=row, banks=None, corrupted=None, written=written), True))

@@ -401,6 +401,14 @@ def test_faulty_row_with_the_sweep_running_takes_either_order():
     assert color(model.result(key(1, 400), place + 30)) == GREEN
 
 
+def test_sweep_takes_no_cycle_with_a_metered_key():
+    model = metered_model(sweep=True)
+    place = inject(model, START, 1, (3, 4), row=MeterRow(3, 900, 900))
+    for cycle in range(place + 1, place + 10):
+        model.result(key(2, 0), cycle)
+    assert failed(model.result(key(1, 0), place + 10))
+
+
 def test_sweep_must_rewrite_a_faulty_row_within_its_visit():
     model = metered_model(sweep=True)
     place = inject(model, START, 1, (3, 4), row=MeterRow(3, 900, 900))
