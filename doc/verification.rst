@@ -755,10 +755,8 @@ clocks at 0, so the rows that a test writes with a meter write command hold
 exactly the tokens it chooses. All fourteen passed on the simulator at their
 registered seeds, each in 22 to 200 s of wall-clock time with its build
 (``top_meter_rate`` the longest), before the specification settled the
-repair, the banks that commands write and the re-base. Since then
-``top_meter_banks``, ``top_meter_ecc``, ``top_meter_commands``,
-``top_meter_class_change``, ``top_meter_action_fail``, ``top_meter_reset`` and
-``top_meter_reset_lanes2`` were run again. ``top_meter_commands`` fails,
+repair, the banks that commands write and the re-base. Since then all
+fourteen were run again at the same seeds. ``top_meter_commands`` fails,
 because the sweep rewrites a lagging row full (it is listed in
 ``dv/known_failures.txt``), and ``top_meter_banks`` fails on this RTL, where a
 key right after a failed read takes the row from before the failure, and
