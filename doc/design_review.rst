@@ -438,15 +438,23 @@ bits for a sweep pass of 524,288 cycles).
        codeword, so later lane-0 keys fail again until the sweep comes by,
        while a lane-1 key takes writer 1's stale row and no error.
      - high
-     - An uncorrectable read queues a repair that writes the full row to all
-       four banks with equal tags. It waits in a repair entry that takes the
-       next cycle with no key, ahead of host commands and the sweep, and is
-       forwarded like an update until it lands.
+     - An uncorrectable read queues a repair of its row in one of two repair
+       entries. The repair takes the first cycle with no key read after the
+       failing key's forwarding window, ahead of host commands and the sweep,
+       and writes the row as every update before it left it to all four
+       banks with equal tags. From the failing key's update until that write
+       lands, the entry keeps the row that each later update leaves and stands
+       in for the memory's row, so no key reads a row chosen by the corrupt
+       tag. A failure that finds both entries held is not repaired (listed in
+       the README's known issues).
      - ``top_meter_banks`` (a double-bit error in each of the four banks, in
        the data bits and with the tag bit, the first key in the lane that
        reads the bad bank and keys in both lanes at every distance from 1 to
        8 cycles after it: one failed result, one ``UE_LOG`` entry, no failure
-       after the repair, every color against the model).
+       after the repair, every color against the model), and
+       ``meter_lanes2_1024`` (``repair_window``: failing keys alone, in pairs
+       and beside unmetered keys in either lane, with followers up to past the
+       repair's landing).
    * - 26
      - A commit moves rule x from class 3 to class 5. The sweep reads x's old
        class-3 row while a class-5 key is in flight, takes clock V3, and then
