@@ -76,8 +76,8 @@ PNR_DIE_stats := 150
 # that M5 track, so the run's own grid leaves each pin side and its halo out
 # of the M5 and M6 straps.
 PNR_HALO_stats := 6 2
-PNR_MACRO_PLACEMENT_stats := stats_macros.tcl
-PNR_PDN_stats := stats_pdn.tcl
+PNR_MACRO_PLACEMENT_stats := regfile_columns.tcl
+PNR_PDN_stats := regfile_pdn.tcl
 
 PNR_TOP_csr := sk_csr
 PNR_PARAMS_csr = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES SPILL ROUTE_TABLES)

@@ -3,4 +3,4 @@
 # the pins, and 222 of the run's 281 router violations lay at tied pins, where
 # an M4 landing ended within the end-of-line keepout of the pin's own M4 stub.
 set clear_pin_channels 1
-source [file join [file dirname [info script]] stats_macros.tcl]
+source [file join [file dirname [info script]] regfile_columns.tcl]
