@@ -2,7 +2,7 @@
 # gives the unit; every unit module of sk_acl_top is inside one run
 
 PNR_CFG := small
-PNR_RUNS := csr keyline spill leaf split resq root merge ingress stats cut update ecc
+PNR_RUNS := csr keyline spill leaf split resq root merge ingress stats cut update ecc meter
 
 # the value of a parameter in PNR_CFG, or in the configuration given second
 pnr_value = $(patsubst $(1)=%,%,$(filter $(1)=%,$(RUN_$(or $(2),$(PNR_CFG)))))
@@ -83,6 +83,15 @@ PNR_TOP_csr := sk_csr
 PNR_PARAMS_csr = $(call pnr_pass,PROFILES TREES LEAF_SIZE RULES SPILL ROUTE_TABLES)
 PNR_UTILIZATION_csr := 40
 
+# the meter bank stands on the same register files as the statistics memory,
+# and its columns and supply grid are those of the statistics run
+PNR_TOP_meter := sk_meter
+PNR_PARAMS_meter = $(call pnr_pass,RULES)
+PNR_DIE_meter := $(PNR_DIE_stats)
+PNR_HALO_meter := $(PNR_HALO_stats)
+PNR_MACRO_PLACEMENT_meter := $(PNR_MACRO_PLACEMENT_stats)
+PNR_PDN_meter := $(PNR_PDN_stats)
+
 # Two-lane runs, at the parameters that PNR_LANES_CFG gives the unit. The
 # units inside a lane are laid out as the copies of lane 1, whose image entries
 # hold the two rows that sk_pkg's mnt_image_depth gives two lanes. Lane 0
@@ -92,7 +101,7 @@ PNR_LANES_IMAGE_DEPTH := 2
 PNR_LANES_COPY = LANE=1 IMAGE_DEPTH=$(PNR_LANES_IMAGE_DEPTH)
 PNR_RUNS += ingress_lanes2 root_lanes2 spill_lanes2 resq_lanes2 stats_lanes2 ecc_lanes2 \
 	update_lanes2 csr_lanes2 mnt_join_lanes2 normalize cut_lanes2 split_lanes2 leaf_lanes2 \
-	merge_lanes2
+	merge_lanes2 meter_lanes2
 
 PNR_TOP_ingress_lanes2 := sk_ingress
 PNR_PARAMS_ingress_lanes2 = $(call pnr_pass,LANES,$(PNR_LANES_CFG))
@@ -163,3 +172,14 @@ PNR_DIE_leaf_lanes2 := $(PNR_DIE_leaf)
 PNR_TOP_merge_lanes2 := sk_merge
 PNR_PARAMS_merge_lanes2 = $(PNR_PARAMS_merge) $(PNR_LANES_COPY)
 PNR_DIE_merge_lanes2 := $(PNR_DIE_merge)
+
+# Each of the four meter banks stands in a pair of columns, eight high, set
+# out and placed as in the two-lane statistics run.
+PNR_TOP_meter_lanes2 := sk_meter
+PNR_PARAMS_meter_lanes2 = $(call pnr_pass,RULES LANES,$(PNR_LANES_CFG))
+PNR_DIE_meter_lanes2 := $(PNR_DIE_stats_lanes2)
+PNR_HALO_meter_lanes2 := $(PNR_HALO_stats)
+PNR_MACRO_PLACEMENT_meter_lanes2 := meter_lanes2_macros.tcl
+PNR_PDN_meter_lanes2 := $(PNR_PDN_stats)
+PNR_PLACE_DENSITY_meter_lanes2 := $(PNR_PLACE_DENSITY_stats_lanes2)
+PNR_CELL_PAD_meter_lanes2 := $(PNR_CELL_PAD_stats_lanes2)
