@@ -174,10 +174,15 @@ PNR_PARAMS_merge_lanes2 = $(PNR_PARAMS_merge) $(PNR_LANES_COPY)
 PNR_DIE_merge_lanes2 := $(PNR_DIE_merge)
 
 # Each of the four meter banks stands in a pair of columns, eight high, set
-# out and placed as in the two-lane statistics run.
+# out and placed as in the two-lane statistics run. The run does not route
+# clean yet. On a 300 um die, with bands of 28 and 57 um and 3 um between the
+# register files of a column, the router left 1,963 violations, and on this
+# 400 um die, with bands of 41 and 82 um and 14 um gaps, it left 1,854. They
+# lie at the pin sides of every column, most at the tied write-mask pins and
+# the write data.
 PNR_TOP_meter_lanes2 := sk_meter
 PNR_PARAMS_meter_lanes2 = $(call pnr_pass,RULES LANES,$(PNR_LANES_CFG))
-PNR_DIE_meter_lanes2 := $(PNR_DIE_stats_lanes2)
+PNR_DIE_meter_lanes2 := 400
 PNR_HALO_meter_lanes2 := $(PNR_HALO_stats)
 PNR_MACRO_PLACEMENT_meter_lanes2 := meter_lanes2_macros.tcl
 PNR_PDN_meter_lanes2 := $(PNR_PDN_stats)
