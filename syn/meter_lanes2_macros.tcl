@@ -1,5 +1,5 @@
-# each of the four banks in a pair of columns, with channels as clear as those
-# of the two-lane statistics run
+# the four banks two by two, each in two pairs of columns four high, as the
+# one bank of the meter run
 set column_pairs 4
-set clear_pin_channels 1
+set memory_rows 2
 source [file join [file dirname [info script]] regfile_columns.tcl]

@@ -173,18 +173,15 @@ PNR_TOP_merge_lanes2 := sk_merge
 PNR_PARAMS_merge_lanes2 = $(PNR_PARAMS_merge) $(PNR_LANES_COPY)
 PNR_DIE_merge_lanes2 := $(PNR_DIE_merge)
 
-# Each of the four meter banks stands in a pair of columns, eight high, set
-# out and placed as in the two-lane statistics run. The run does not route
-# clean yet. On a 300 um die, with bands of 28 and 57 um and 3 um between the
-# register files of a column, the router left 1,963 violations, and on this
-# 400 um die, with bands of 41 and 82 um and 14 um gaps, it left 1,854. They
-# lie at the pin sides of every column, most at the tied write-mask pins and
-# the write data.
+# The four meter banks stand two by two on a die twice as wide and high as
+# that of the meter run, each in two pairs of columns four high and placed at
+# the settings of that run. The run does not route clean yet. Placed so, the
+# router left 2,488 violations at the pin sides, and with each bank in one
+# pair of columns, eight high, at the settings of the two-lane statistics run,
+# it left 1,963 on a 300 um die and 1,854 on a 400 um die.
 PNR_TOP_meter_lanes2 := sk_meter
 PNR_PARAMS_meter_lanes2 = $(call pnr_pass,RULES LANES,$(PNR_LANES_CFG))
-PNR_DIE_meter_lanes2 := 400
-PNR_HALO_meter_lanes2 := $(PNR_HALO_stats)
+PNR_DIE_meter_lanes2 := $(shell expr 2 \* $(PNR_DIE_meter))
+PNR_HALO_meter_lanes2 := $(PNR_HALO_meter)
 PNR_MACRO_PLACEMENT_meter_lanes2 := meter_lanes2_macros.tcl
-PNR_PDN_meter_lanes2 := $(PNR_PDN_stats)
-PNR_PLACE_DENSITY_meter_lanes2 := $(PNR_PLACE_DENSITY_stats_lanes2)
-PNR_CELL_PAD_meter_lanes2 := $(PNR_CELL_PAD_stats_lanes2)
+PNR_PDN_meter_lanes2 := $(PNR_PDN_meter)
