@@ -47,8 +47,11 @@ Units
        meter request and class, result and route result format, the meter's
        answer, and the bus registers and status register of the action memory.
    * - ``sk_meter``
-     - Meter memory, profile clocks, meter loop, commands and sweep, one unit
-       for every lane.
+     - Meters of every lane. Forwarding records, repair entry rows, results
+       and write-back, with the issue of repairs, commands and sweep steps
+       (``sk_meter_issue``), the banks with their ECC and tag select
+       (``sk_meter_mem``), the profile settings, clocks and select
+       (``sk_meter_profiles``) and the meter loop (``sk_meter_loop``).
    * - ``sk_resq``
      - 42-entry result queue of result beats (result, route result, meter
        result and a keep bit for each lane) with its output register.
@@ -180,13 +183,13 @@ every key read was announced and every announced level read takes place.
 
 Arrays of at most 4,096 bits are built from flops. Larger ones are tiled onto
 the ASAP7 one-port ``fakeram7`` macros (rule memories) and the 1R1W
-``fakeregfile`` macros (statistics). The wrappers choose the macro shape with
-the fewest tiles and, among those, the fewest macro bits. The controls of a
-tile row are split into groups of at most four tiles, and each group has its
-own enable, write enable and tile address, so that no control flop drives more
-than four macros. The groups of one row are copies, kept apart in synthesis.
-The write data are shared by the tiles of a column. The default configuration
-is tiled as follows:
+``fakeregfile`` macros (statistics and meters). The wrappers choose the macro
+shape with the fewest tiles and, among those, the fewest macro bits. The
+controls of a tile row are split into groups of at most four tiles, and each
+group has its own enable, write enable and tile address, so that no control
+flop drives more than four macros. The groups of one row are copies, kept
+apart in synthesis. The write data are shared by the tiles of a column. The
+default configuration is tiled as follows:
 
 .. list-table::
    :header-rows: 1
@@ -226,8 +229,13 @@ is tiled as follows:
      - 32,768 x 74
      - ``fakeregfile_128x64``
      - 256 x 2
+   * - Meter
+     - 1
+     - 32,768 x 76
+     - ``fakeregfile_128x64``
+     - 256 x 2
 
-That is 1,280 macros. The widths are the stored codewords (an action row holds
+That is 1,792 macros. The widths are the stored codewords (an action row holds
 four), and the depths follow the formulas of the interface specification.
 
 Maintenance network
@@ -676,9 +684,10 @@ no hit for the statistics.
 
 The reports of the meter banks enter the arbitration of ``sk_ecc_log`` under
 memory ID 0x48 + bank with lane bank mod 2 and their sweep bit as the scrub
-flag. They queue no repair, because ``sk_meter`` writes back every row that
-it reads. An injection armed for a meter bank is taken by ``sk_meter`` on its
-next write or reset command, and either taker clears it.
+flag. They queue no repair, because a metered key writes back the row that it
+used and the meter sweep rewrites every bank row. An injection armed for a
+meter bank is taken by ``sk_meter`` on its next write or reset command, and
+either taker clears it.
 
 Two keys per clock
 ------------------
