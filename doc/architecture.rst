@@ -689,6 +689,218 @@ used and the meter sweep rewrites every bank row. An injection armed for a
 meter bank is taken by ``sk_meter`` on its next write or reset command, and
 either taker clears it.
 
+Meters
+------
+
+``sk_meter`` holds the meters of every lane. Each lane sends it the winner's
+rule ID and frame length at stage 34 and the metered bit and class at
+stage 36, and takes the color, red drop and failed-row bits from its registers
+at stage 39. A metered key reads its row, is applied to it in the loop stage
+and writes the new row back. A cycle of stage 34 without a request in either
+lane is a free slot, and it goes to a repair, a host command or a sweep step,
+which take the same path. Slot a - k below is the slot k cycles ahead of the
+slot of the key accepted in cycle a.
+
+.. list-table:: Stages of ``sk_meter``
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 34
+     - Request. The lanes' rule IDs, or in a free slot the row chosen by
+       ``sk_meter_issue``, load the read flops of the banks.
+   * - 35
+     - Read. The banks are read. The sum of the lanes' frame lengths and the
+       compare of their rule IDs are formed.
+   * - 36
+     - Correct. Every bank read is decoded and each lane's row is chosen by
+       the tags. The class selects the profile. The repair entries and the
+       records of slots a - 5 to a - 3 are compared.
+   * - 37
+     - Bounds. The loop's operands that do not depend on the row are formed.
+       The record of slot a - 2 is compared, the loop output of slot a - 1 is
+       selected, the lanes are paired and a sweep step decides whether it
+       writes.
+   * - 38
+     - Loop. Colors and new rows, the row of a command or sweep step, failed
+       reads and repair entry fills.
+   * - 39
+     - Result. Responses, error reports and the command response are
+       registered. The update records drive the encoders and the write flops.
+   * - 40
+     - Write. The banks are written.
+
+Forwarding
+~~~~~~~~~~
+
+Slot a reads the banks in cycle a + 35, when slot a - 5 writes them, so an
+update is forwarded to the five slots behind it (``METER_WINDOW``). Each
+writer keeps a record of its update (valid bit, row index, row and both tags)
+at stage 39 and for two cycles after it. A slot takes the newest source that
+holds its row, and of the two records of one slot it takes lane 1's, because
+lane 1 follows lane 0 in key order. From oldest to newest the sources are the
+corrected bank row, the repair entries and the records of slots a - 5, a - 4
+and a - 3, all compared at stage 36, then the record of slot a - 2, compared
+at stage 37, and the loop output of slot a - 1, selected at stage 37 by rule
+ID alone.
+
+The loop output of slot a - 1 goes into a flop per lane and writer, which is
+zero unless the lane takes that row, and the newest other source into a flop
+that is zero when the lane takes slot a - 1. The loop ORs these flops, so no
+select stands in front of its adders.
+
+Loop
+~~~~
+
+At stage 37 ``sk_meter_loop`` registers for each lane and bucket the clock V,
+the test n <= B, V + n and V + B - n, the last through one carry-save row and
+one adder. In the loop stage T <= V and T <= V + B - n are compares against
+these registers and T + n is the only sum, so every result has one adder in
+series after the row. The pass bits then choose the color and each new finish
+value. A row of another class is taken as full, with T = V, and a failed key
+writes the full row (class 0, T = 0).
+
+With ``LANES = 2`` the lanes are paired when both are metered on one row.
+Lane 1 then takes lane 0's row and forwarding select and never its own read,
+lane 0 writes nothing, and lane 1 writes the row after both updates. For this,
+stage 37 also registers V - n0, V + n0 + n1, V + B - n0 - n1 and n0 + n1 <= B,
+from the sum formed at stage 35. Lane 1 works on the row that lane 0 read,
+with one adder in series as well:
+
+.. list-table:: Lane 1 of a pair, per bucket
+   :header-rows: 1
+
+   * - Lane 0
+     - Lane 1 passes when
+     - Lane 1's new finish
+   * - Passed with T <= V or on a row of another class
+     - n0 + n1 <= B
+     - V + n0 + n1
+   * - Passed with T > V
+     - n1 <= B if T <= V - n0, otherwise T <= V + B - n0 - n1
+     - V + n1 or T + n0 + n1
+   * - Left the bucket unchanged
+     - As alone
+     - As alone
+   * - Of another class than lane 1, or failed
+     - n1 <= B
+     - V + n1
+
+Banks and tags
+~~~~~~~~~~~~~~
+
+``sk_meter_mem`` holds one 1R1W bank (memory ID 0x48) with ``LANES = 1`` and
+four with ``LANES = 2``, bank b = 2w + r with memory ID 0x48 + b. Each writer
+has one SECDED encoder and writes its two banks with the same codeword.
+
+Writer w writes banks (w, 0) and (w, 1), and a key in lane r reads banks
+(0, r) and (1, r). A repair, command or sweep step reads all four banks and,
+when it writes, writes all four with tag 0. A reader takes writer 0's row when
+the two tags are equal and writer 1's row otherwise. Writer 0 writes the tag
+that it read in writer 1's row, and writer 1 writes the inverse of the tag
+that it read in writer 0's row. A record carries both tags as its update
+leaves them, so a forwarded row brings its tags. After reset every bank is
+written with the zero codeword, which encodes the full row.
+
+ECC and repair entries
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every bank read is decoded at stage 36 and a corrected row is used. Errors are
+reported only by a slot that used the bank row, not a forwarded one. A metered
+key reports its reader's banks, and a sweep step or read command reports every
+bank. A metered key that used the bank row fails when either of its reader's
+banks is uncorrectable, and its update then leaves the full row. With
+``LANES = 1`` that write repairs the bank.
+
+With ``LANES = 2`` the failing key writes only its own writer's banks, so
+``sk_meter_issue`` holds two repair entries (``METER_REPAIRS``). At the loop
+stage a failing key takes the first free entry, lane 0 before lane 1, and an
+entry whose repair is at stage 36 in that cycle counts as free. From the next
+cycle the entry holds the row, and its row register takes every update of that
+row from the stage-39 records, starting with the failing slot's. The entry is
+forwarded at stage 36 below the records. It issues in the first free slot,
+oldest first and ahead of commands and the sweep, at the earliest in the slot
+of the key accepted five cycles after the failing key. The repair takes the
+row as every update before it left it, from the entry or a newer record, and
+writes it to all four banks with tag 0. The entry is held until its repair has
+passed stage 36, and from then on the repair's own record forwards the row
+until the write lands.
+
+Commands and sweep
+~~~~~~~~~~~~~~~~~~
+
+``sk_meter_issue`` gives a free slot, once the banks are initialized, to a
+waiting repair first. Otherwise a waiting command takes it when the sweep is
+disabled or has taken a slot since the last command, and the sweep takes the
+rest, so a waiting command gets at least every second slot that repairs leave.
+One command is taken at a time and its response leaves stage 39 with the row.
+A read command writes back the row it found, a write command the command's row
+and a reset command the full row. A read command that used an uncorrectable
+bank row writes and returns the full row and reports with the sweep flag.
+
+A sweep step reads every bank of its row, the rows in ascending order. It
+writes only when no forwarding source holds the row, because a forwarded row
+is newer than the banks and its own update is still to land. A step that
+writes gives every bank the same row with tag 0 and reports its errors with
+the sweep flag. Its row is full when any bank is uncorrectable and otherwise
+the corrected row, with each finish value of a class-k row (k not 0) set to
+its clock when (V - T) mod 2^32 lies above 2^30 and below 2^31. V is profile
+k's clock of that bucket for a key in the step's slot, taken from
+``o_peak_clock`` or ``o_commit_clock`` at stage 37. The two finish values are
+re-based apart, so a lagging peak finish never clears a committed debt. The
+pass counter advances when the step of the last row leaves the loop stage,
+written or not. At full load slot 7 leaves one free slot in eight and a
+command takes at most every second one, so a pass takes at most 16 x ``RULES``
+cycles plus one per repair, 524,288 at the default size.
+
+Profiles and clocks
+~~~~~~~~~~~~~~~~~~~
+
+``sk_meter_profiles`` copies the staged settings of profiles 1 to 15 into
+pending registers on an apply pulse in cycle s, whose B is offered in s + 1.
+The current registers load them at the end of cycle s + 36, so keys accepted
+from s + 1 on, which select their profile at stage 36, use the new settings.
+``o_apply_ready`` stays low for 39 cycles after the pulse. Profile 0 has no
+settings and its clocks read zero. At stage 36 the one-hot class selects the
+clocks, bursts and red drop by an and-or, registered for stage 37.
+
+Each 56-bit accumulator is split between bits 31 and 32. The low part (the 24
+fraction bits and the clock's low byte) adds the rate every cycle, and its
+carry out reaches the 24-bit high part a cycle later. In cycle c the low part
+holds A(c - 36) and the high part A(c - 37). A registered copy of the low byte
+gives V(c - 37) from flops on ``o_peak_clock`` and ``o_commit_clock``, which
+the control registers and the sweep read. The select at stage 36 takes
+V(c - 36), the high part plus the registered carry, through one increment.
+
+The sums and compares of the loop and bounds stages, the sweep's lag test and
+the low accumulator parts are built on ``prefix_add`` in ``sk_pkg``, a
+Kogge-Stone carry tree of ``SUM_MAX_W`` = 64 bits whose unused upper bits fall
+away in synthesis. It is used because synthesis maps the ``+`` operator to a
+ripple chain. A compare x <= y modulo 2^32 is the top bit of y - x, and n <= B
+the carry out of B - n. Only the high-part increment and the counters keep the
+operator.
+
+Memory size
+~~~~~~~~~~~
+
+A bank row holds the class and the two finish values (68 bits), the tag with
+``LANES = 2`` and 8 check bits, a codeword of 76 or 77 bits. By the wrappers'
+rule, ``fakeregfile_128x64`` needs 256 tile rows of 2 tiles (32,768 / 128
+and 77 / 64 rounded up), 512 tiles a bank, against 1,024 for the 64 x 64
+register file and 2,048 for the 32 x 46 one. The meter memory is 512 tiles
+with ``LANES = 1`` and 2,048 with ``LANES = 2``.
+
+Limits
+~~~~~~
+
+A failure that finds both repair entries held queues nothing. The key still
+fails, and its slot's update reaches only one writer's banks, so a faulty bank
+of the other writer keeps its error. A later key in the lane that reads it
+fails and is logged again, and a key in the other lane can take the other
+writer's older row, because the failing key's tag came from a row it could not
+decode. This lasts until a command, a sweep step or a repaired failure writes
+all four banks, and until then the unit's forwarding assertion skips the row.
+
 Two keys per clock
 ------------------
 
