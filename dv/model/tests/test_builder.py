@@ -205,9 +205,9 @@ def test_build_speed():
     geometry_ = geometry.Geometry(profiles=4, trees=4, leaf_size=8, rules=8192)
     pairs = rulegen.generate("mix-large-1")
     bounds = [geometry.even_bounds(geometry_, pipeline, 0, 2) for pipeline in range(4)]
-    start = time.monotonic()
+    start = time.process_time()
     profile = build_profile(pairs, geometry_, bounds, [0, 0, 0, 0])
-    assert time.monotonic() - start < 10
+    assert time.process_time() - start < 10
     assert len(profile.spill) <= geometry_.spill
 
 

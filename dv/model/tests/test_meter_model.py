@@ -510,10 +510,10 @@ def test_speed_of_metered_beats():
     model.meter_apply(APPLIED)
     rng = random.Random("speed")
     beats = [[key(rng.randrange(1, 9), rng.randrange(1600)) for _ in range(2)] for _ in range(10_000)]
-    start = time.monotonic()
+    start = time.process_time()
     for index, lanes in enumerate(beats):
         model.beat(START + index, lanes)
-    assert time.monotonic() - start < 10
+    assert time.process_time() - start < 10
     assert sum(model.color_counts().values()) == 20_000
 
 

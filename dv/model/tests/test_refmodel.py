@@ -296,7 +296,7 @@ def test_speed():
     reference = RefModel(profiles=4, trees=4, leaf_size=8, rules=4096)
     reference.commit(0, 0, trees={0: pairs[:500], 1: pairs[500:1000], 2: pairs[1000:1500], 3: pairs[1500:]})
     keys = rulegen.random_keys(5000, "speed") + rulegen.hit_keys(pairs, 5000, "speed")
-    start = time.monotonic()
+    start = time.process_time()
     results = [reference.classify(key, 1) for key in keys]
-    assert time.monotonic() - start < 30
+    assert time.process_time() - start < 30
     assert sum(result.hit for result in results) >= 5000
