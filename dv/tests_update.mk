@@ -34,3 +34,4 @@ $(eval $(call update_test,top_corner_cases,test_corner_cases,$(UPDATE_TWO_TREES)
 $(eval $(call update_test,top_rewrite_target,test_rewrite_target,$(UPDATE_FOUR_TREES),31))
 # the largest runs take up to about 900 s when CI's coverage builds share the machine
 top_rewrite_target_TIMEOUT := 1800
+top_retired_region_write_TIMEOUT := 1800

@@ -24,7 +24,7 @@ from update_helpers import (
 )
 
 from env import coverage
-from env.axi_agents import DECERR, OKAY, SLVERR
+from env.axi_agents import OKAY, SLVERR
 from env.base_test import SkBaseTest
 from env.clocking import wait_cycles
 from env.control import Control
@@ -412,6 +412,7 @@ class RouteCommitRefusals(SkBaseTest):
         fail = await control.read(regs.FAIL_NEXT_HOP)
         assert fail & NEXT_HOP_MAX == 0, f"FAIL_NEXT_HOP {fail:#x} without a write"
 
-        # addresses past the route registers
+        # the word past the route registers is the write-only METER_CMD
+        assert regs.DEFAULT_NEXT_HOP(64) == regs.METER_CMD
         value, resp = await control.csr.read(regs.DEFAULT_NEXT_HOP(64))
-        assert resp == DECERR, f"read past DEFAULT_NEXT_HOP answered {resp}"
+        assert resp == SLVERR, f"read of METER_CMD past DEFAULT_NEXT_HOP answered {resp}"
