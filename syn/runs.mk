@@ -48,9 +48,11 @@ PNR_TOP_spill := sk_spill
 PNR_PARAMS_spill = $(call pnr_pass,PROFILES SPILL)
 PNR_UTILIZATION_spill := 30
 
+# The meter interface and two more key line stages gave 20,434 pins, more
+# than the 20,180 pin positions of a 140 um die.
 PNR_TOP_merge := sk_merge
 PNR_PARAMS_merge = $(call pnr_pass,TREES RULES)
-PNR_DIE_merge := 140
+PNR_DIE_merge := 150
 
 PNR_TOP_resq := sk_resq
 PNR_UTILIZATION_resq := 40
