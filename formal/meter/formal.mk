@@ -26,3 +26,23 @@ $(addprefix formal-meter-,$(METER_FORMAL_TASKS) $(METER_FORMAL_LONG_TASKS)): for
 	  || { echo "formal meter $*: no pass in the log"; exit 1; }
 	@grep -h 'summary: Elapsed clock' $(abspath $(BUILD))/formal/meter_$*.log | sed -e 's/^SBY [0-9:]* //'
 	@echo "PASSED formal meter $*"
+
+# the order assertions in the simulator, driven by random traffic with the real codec
+METER_ORDER_FILES := rtl/sk_pkg.sv rtl/sk_secded_enc.sv rtl/sk_secded_dec.sv \
+	rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_1r1w.sv rtl/sk_macros.f rtl/sk_meter_profiles.sv \
+	rtl/sk_meter_mem.sv rtl/sk_meter_loop.sv rtl/sk_meter_issue.sv rtl/sk_meter.sv \
+	formal/meter/sk_meter_order.sv formal/meter/sk_meter_fv.sv
+
+$(eval $(call cocotb_test,meter_order_random))
+meter_order_random_TOP := sk_meter_fv
+meter_order_random_MODULE := test_meter_order
+meter_order_random_FILES := $(METER_ORDER_FILES)
+meter_order_random_PARAMS := RULES=8 PROFILES_USED=15
+meter_order_random_PYPATH := formal formal/meter
+
+$(eval $(call cocotb_test,meter_order_random_lanes2))
+meter_order_random_lanes2_TOP := sk_meter_fv
+meter_order_random_lanes2_MODULE := test_meter_order
+meter_order_random_lanes2_FILES := $(METER_ORDER_FILES)
+meter_order_random_lanes2_PARAMS := RULES=8 LANES=2 PROFILES_USED=15
+meter_order_random_lanes2_PYPATH := formal formal/meter

@@ -1,6 +1,6 @@
 # Bounded proofs from reset, with all profiles at their reset value of zero. At 4 rules
 # the first key reaches the result stage in step 11, so 22 steps with one lane leave
-# 11 cycles of results and 17 steps with two lanes leave 6. The deep and apply tasks
+# 11 cycles of results and 18 steps with two lanes leave 7. The deep and apply tasks
 # run outside CI. The codec tasks prove the lemma that the codec model rests on.
 [tasks]
 lanes1 proof
@@ -16,7 +16,7 @@ codec69 codec
 [options]
 proof: mode bmc
 lanes1: depth 22
-lanes2: depth 17
+lanes2: depth 18
 deep2: depth 20
 apply1: depth 52
 apply2: depth 50
