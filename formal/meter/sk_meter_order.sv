@@ -30,9 +30,10 @@ module sk_meter_order
   localparam int APPLY_WAIT_W = $clog2(APPLY_DELAY + 1);
   localparam int BANKS = LANES * LANES;
   localparam meter_row_t FULL_ROW = '0;
-  // The shadow rebases a lagging row a little before the sweep's threshold, because the
-  // sweep reads the clocks a few cycles apart from the shadow.
-  localparam logic [METER_W-1:0] REBASE_LAG = METER_W'(METER_REBASE_LAG - (1 << 20));
+  // The shadow takes a lagging row a little before the sweep's threshold, because the
+  // sweep reads the clocks a few cycles apart from the shadow and the shadow's own
+  // scan visits a row only once in RULES cycles.
+  localparam logic [METER_W-1:0] REBASE_LAG = METER_W'(METER_REBASE_LAG - (1 << 24));
   localparam logic [METER_W-1:0] HALF = METER_W'(1) << (METER_W - 1);
 
   typedef logic [ROW_BITS-1:0] row_index_t;
@@ -249,17 +250,32 @@ module sk_meter_order
   end
 
   // the shadow: one row per meter, updated one update at a time in key order
-  meter_row_t shadow_r[RULES];
-  logic [RULES-1:0] unknown_r;
-  logic [RULES-1:0] faulty_r;
-  logic [RULES-1:0] rebased_r;
-  meter_row_t shadow_nxt[RULES];
-  logic [RULES-1:0] unknown_nxt;
-  logic [RULES-1:0] faulty_nxt;
-  logic [RULES-1:0] rebased_nxt;
+  typedef struct packed {
+    meter_row_t row;
+    logic       unknown;
+    logic       faulty;
+    logic       rebased;
+  } entry_t;
+
+  // Each cycle changes at most the row that the lag scan visits, the command's row
+  // and each key's row, so the changes are kept as slots written in order rather
+  // than as a copy of the whole shadow, which a full-size bench could not afford.
+  localparam int SCAN_SLOT = 0;
+  localparam int COMMAND_CHECK_SLOT = 1;
+  localparam int COMMAND_SLOT = 2;
+  localparam int KEY_SLOT = 3;
+  localparam int SLOTS = KEY_SLOT + 2 * LANES;
+
+  entry_t shadow_r[RULES];
+  row_index_t scan_r;
+  logic [SLOTS-1:0] slot_valid;
+  row_index_t slot_index[SLOTS];
+  entry_t slot_entry[SLOTS];
 
   color_e expected_color[LANES];
   logic [LANES-1:0] key_ok;
+  logic [LANES-1:0] key_unknown;
+  logic [LANES-1:0] key_faulty;
   logic read_ok;
   row_index_t cmd_row;
 
@@ -272,85 +288,115 @@ module sk_meter_order
         (mod_le(row.peak_finish, peak) && mod_le(row.commit_finish, commit));
   endfunction
 
+  // Near the sweep's lag threshold a full row is rebased as the sweep will do, and
+  // one with a leading bucket is left unchecked, because the sweep's rewrite then
+  // changes its colors at a time that the ports do not show.
+  function automatic entry_t rebase(entry_t entry, logic [METER_W-1:0] peak,
+                                    logic [METER_W-1:0] commit);
+    logic [METER_W-1:0] peak_lag;
+    logic [METER_W-1:0] commit_lag;
+    peak_lag   = peak - entry.row.peak_finish;
+    commit_lag = commit - entry.row.commit_finish;
+    if (entry.row.rate_class != '0 && ((peak_lag > REBASE_LAG && peak_lag < HALF) ||
+                                       (commit_lag > REBASE_LAG && commit_lag < HALF))) begin
+      if (row_full(entry.row, peak, commit)) begin
+        entry.row = FULL_ROW;
+        entry.rebased = 1'b1;
+      end else begin
+        entry.unknown = 1'b1;
+      end
+    end
+    return entry;
+  endfunction
+
   always_comb begin
     logic [METER_W-1:0] peak;
     logic [METER_W-1:0] commit;
-    logic [METER_W-1:0] peak_lag;
-    logic [METER_W-1:0] commit_lag;
-    logic lagging;
     meter_row_t row;
     meter_profile_t profile;
     update_t update;
+    entry_t entry;
     row_index_t q;
+    int slot;
 
-    shadow_nxt = shadow_r;
-    unknown_nxt = unknown_r;
-    faulty_nxt = faulty_r;
-    rebased_nxt = rebased_r;
+    slot_valid = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_index[s] = '0;
+      slot_entry[s] = '0;
+    end
     key_ok = '1;
+    key_unknown = '0;
+    key_faulty = '0;
     read_ok = 1'b1;
 
-    // Rows near the sweep's lag threshold: a full row is rebased as the sweep will
-    // do, and one with a leading bucket is left unchecked, because the sweep's
-    // rewrite then changes its colors at a time that the ports do not show.
-    for (int r = 0; r < RULES; r++) begin
-      row = shadow_r[r];
-      peak = row.rate_class <= PROFILES_USED ? peak_clock[row.rate_class] : '0;
-      commit = row.rate_class <= PROFILES_USED ? commit_clock[row.rate_class] : '0;
-      peak_lag = peak - row.peak_finish;
-      commit_lag = commit - row.commit_finish;
-      lagging = (peak_lag > REBASE_LAG && peak_lag < HALF) ||
-          (commit_lag > REBASE_LAG && commit_lag < HALF);
-      if (row.rate_class != '0 && lagging) begin
-        if (row_full(row, peak, commit)) begin
-          shadow_nxt[r]  = FULL_ROW;
-          rebased_nxt[r] = 1'b1;
-        end else begin
-          unknown_nxt[r] = 1'b1;
-        end
-      end
-    end
+    // lag scan, one row a cycle
+    entry = shadow_r[scan_r];
+    peak = entry.row.rate_class <= PROFILES_USED ? peak_clock[entry.row.rate_class] : '0;
+    commit = entry.row.rate_class <= PROFILES_USED ? commit_clock[entry.row.rate_class] : '0;
+    slot_valid[SCAN_SLOT] = 1'b1;
+    slot_index[SCAN_SLOT] = scan_r;
+    slot_entry[SCAN_SLOT] = rebase(entry, peak, commit);
 
     // a command executed in the cycle before its done
     if (cmd_pending_r && o_cmd_rsp.done) begin
       q = cmd_row;
-      row = shadow_r[q];
-      peak = row.rate_class <= PROFILES_USED ? peak_clock[row.rate_class] : '0;
-      commit = row.rate_class <= PROFILES_USED ? commit_clock[row.rate_class] : '0;
+      entry = shadow_r[q];
+      for (int s = 0; s < COMMAND_CHECK_SLOT; s++)
+      if (slot_valid[s] && slot_index[s] == q) entry = slot_entry[s];
+      peak = entry.row.rate_class <= PROFILES_USED ? peak_clock[entry.row.rate_class] : '0;
+      commit = entry.row.rate_class <= PROFILES_USED ? commit_clock[entry.row.rate_class] : '0;
+      entry = rebase(entry, peak, commit);
+      slot_valid[COMMAND_CHECK_SLOT] = 1'b1;
+      slot_index[COMMAND_CHECK_SLOT] = q;
+      slot_entry[COMMAND_CHECK_SLOT] = entry;
+      row = entry.row;
       case (cmd_r.op)
         METER_OP_READ: begin
           if (o_cmd_rsp.uncorrectable) begin
-            read_ok = faulty_r[q] && o_cmd_rsp.row == FULL_ROW;
-            shadow_nxt[q] = FULL_ROW;
-            unknown_nxt[q] = 1'b0;
-            rebased_nxt[q] = 1'b0;
+            read_ok = entry.faulty && o_cmd_rsp.row == FULL_ROW;
+            entry.row = FULL_ROW;
+            entry.unknown = 1'b0;
+            entry.rebased = 1'b0;
           end else begin
-            read_ok = unknown_r[q] || o_cmd_rsp.row == row || (rebased_r[q] && row_full(
+            read_ok = entry.unknown || o_cmd_rsp.row == row || (entry.rebased && row_full(
               o_cmd_rsp.row,
               o_cmd_rsp.row.rate_class <= PROFILES_USED ? peak_clock[o_cmd_rsp.row.rate_class] : '0,
               o_cmd_rsp.row.rate_class <= PROFILES_USED ?
-                                          commit_clock[o_cmd_rsp.row.rate_class] : '0
+                    commit_clock[o_cmd_rsp.row.rate_class] : '0
             ) && row_full(
               row, peak, commit
             ));
           end
         end
         METER_OP_WRITE, METER_OP_RESET: begin
-          shadow_nxt[q]  = cmd_r.op == METER_OP_WRITE ? cmd_r.row : FULL_ROW;
-          unknown_nxt[q] = inject_now || inject_r;
-          faulty_nxt[q]  = inject_now || inject_r;
-          rebased_nxt[q] = 1'b0;
+          entry.row = cmd_r.op == METER_OP_WRITE ? cmd_r.row : FULL_ROW;
+          entry.unknown = inject_now || inject_r;
+          entry.faulty = inject_now || inject_r;
+          entry.rebased = 1'b0;
         end
         default: read_ok = 1'b0;
       endcase
+      slot_valid[COMMAND_SLOT] = 1'b1;
+      slot_index[COMMAND_SLOT] = q;
+      slot_entry[COMMAND_SLOT] = entry;
     end
 
     // metered keys in lane order, each on the row that the one before left
     for (int lane = 0; lane < LANES; lane++) begin
       expected_color[lane] = COLOR_GREEN;
       if (key_metered[lane]) begin
-        q   = key_row[lane];
-        row = shadow_nxt[q];
+        q = key_row[lane];
+        slot = KEY_SLOT + 2 * lane;
+        entry = shadow_r[q];
+        for (int s = 0; s < SLOTS; s++)
+        if (s < slot && slot_valid[s] && slot_index[s] == q) entry = slot_entry[s];
+        peak = entry.row.rate_class <= PROFILES_USED ? peak_clock[entry.row.rate_class] : '0;
+        commit = entry.row.rate_class <= PROFILES_USED ? commit_clock[entry.row.rate_class] : '0;
+        entry = rebase(entry, peak, commit);
+        slot_valid[slot] = 1'b1;
+        slot_index[slot] = q;
+        slot_entry[slot] = entry;
+
         if (key_class[lane].rate_class <= PROFILES_USED) begin
           peak = peak_clock[key_class[lane].rate_class];
           commit = commit_clock[key_class[lane].rate_class];
@@ -361,7 +407,7 @@ module sk_meter_order
           profile = '0;
         end
         update = apply_key(
-          row,
+          entry.row,
           key_class[lane].rate_class,
           key_req[lane].frame_length,
           peak,
@@ -369,33 +415,35 @@ module sk_meter_order
           profile.peak_burst,
           profile.commit_burst
         );
-        shadow_nxt[q] = update.row;
         expected_color[lane] = update.color;
+        key_unknown[lane] = entry.unknown;
+        key_faulty[lane] = entry.faulty;
         if (o_rsp[lane].uncorrectable) begin
-          key_ok[lane]   = faulty_nxt[q];
-          shadow_nxt[q]  = FULL_ROW;
-          unknown_nxt[q] = 1'b0;
-          rebased_nxt[q] = 1'b0;
+          key_ok[lane]  = entry.faulty;
+          entry.row     = FULL_ROW;
+          entry.unknown = 1'b0;
+          entry.rebased = 1'b0;
         end else begin
-          key_ok[lane] = unknown_nxt[q] || (o_rsp[lane].color == update.color &&
+          key_ok[lane] = entry.unknown || (o_rsp[lane].color == update.color &&
               o_rsp[lane].drop == (update.color == COLOR_RED && profile.red_drop));
-          if (update.color == COLOR_GREEN) rebased_nxt[q] = 1'b0;
+          entry.row = update.row;
+          if (update.color == COLOR_GREEN) entry.rebased = 1'b0;
         end
+        slot_valid[slot+1] = 1'b1;
+        slot_index[slot+1] = q;
+        slot_entry[slot+1] = entry;
       end
     end
   end
 
+  // the slots land in order, so the last change of a row wins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int r = 0; r < RULES; r++) shadow_r[r] <= FULL_ROW;
-      unknown_r <= '0;
-      faulty_r  <= '0;
-      rebased_r <= '0;
+      for (int r = 0; r < RULES; r++) shadow_r[r] <= '0;
+      scan_r <= '0;
     end else begin
-      shadow_r  <= shadow_nxt;
-      unknown_r <= unknown_nxt;
-      faulty_r  <= faulty_nxt;
-      rebased_r <= rebased_nxt;
+      for (int s = 0; s < SLOTS; s++) if (slot_valid[s]) shadow_r[slot_index[s]] <= slot_entry[s];
+      scan_r <= scan_r == row_index_t'(RULES - 1) ? '0 : scan_r + 1'b1;
     end
   end
 
@@ -441,12 +489,12 @@ module sk_meter_order
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_lane_color :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        key_metered[lane] && !o_rsp[lane].uncorrectable && !unknown_nxt[key_row[lane]] |->
+        key_metered[lane] && !o_rsp[lane].uncorrectable && !key_unknown[lane] |->
         o_rsp[lane].color == expected_color[lane]);
 
     a_lane_error :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        key_metered[lane] && o_rsp[lane].uncorrectable |-> faulty_nxt[key_row[lane]]);
+        key_metered[lane] && o_rsp[lane].uncorrectable |-> key_faulty[lane]);
   end
 
   a_read_latest :

@@ -92,7 +92,7 @@ class Bench(RandomBench):
         rule = self.rng.choice(self.hot) if self.rng.random() < 0.85 else \
             self.rng.randrange(self.rules)
         # rule IDs at and above RULES share the row of rule_id mod RULES
-        if self.rng.random() < 0.1:
+        if self.rules < 1 << RULE_ID_BITS and self.rng.random() < 0.1:
             rule += self.rules * self.rng.randrange(1, (1 << RULE_ID_BITS) // self.rules)
         return rule
 
