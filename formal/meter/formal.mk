@@ -1,7 +1,7 @@
 # meter order: bounded proofs with one and two lanes, their cover traces and the codec
 # lemma in make formal, and the deeper two-lane proof and the proofs under applied
 # profiles in make formal-long
-METER_FORMAL_TASKS := lanes1 lanes2 cover1 cover2 codec68 codec69
+METER_FORMAL_TASKS := lanes1 lanes2 cover1 cover2 cover_apply1 codec68 codec69
 METER_FORMAL_LONG_TASKS := deep2 apply1 apply2
 METER_FORMAL_TIMEOUT ?= 900
 METER_FORMAL_LONG_TIMEOUT ?= 7200

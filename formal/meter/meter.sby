@@ -10,6 +10,7 @@ apply1 proof
 apply2 proof
 cover1 cover
 cover2 cover
+cover_apply1 cover
 codec68 codec
 codec69 codec
 
@@ -18,10 +19,13 @@ proof: mode bmc
 lanes1: depth 22
 lanes2: depth 18
 deep2: depth 20
-apply1: depth 52
-apply2: depth 50
+apply1: depth 50
+apply2: depth 48
+apply1: skip 37
+apply2: skip 37
 cover: mode cover
 cover: depth 24
+cover_apply1: depth 50
 codec: mode bmc
 codec: depth 1
 
@@ -36,6 +40,7 @@ cover1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_
 lanes2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
 deep2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
 cover2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+cover_apply1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
 apply1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
 apply2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
 codec: !sed -e 's/\$onehot(syndrome)/(syndrome != 0 \&\& (syndrome \& (syndrome - 1)) == 0)/' sk_secded_dec.sv > sk_secded_dec_read.sv

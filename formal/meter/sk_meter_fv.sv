@@ -131,8 +131,9 @@ module sk_meter_fv
       cmd_waiting_r <= 1'b0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) req_valid_r[0][lane] <= i_req[lane].valid;
-      for (int stage = 1; stage < STAGE_SELECT - STAGE_ACTION; stage++)
-      req_valid_r[stage] <= req_valid_r[stage-1];
+      for (int stage = 1; stage < STAGE_SELECT - STAGE_ACTION; stage++) begin
+        req_valid_r[stage] <= req_valid_r[stage-1];
+      end
       if (i_cmd.valid && cmd_ready) cmd_pending_r <= 1'b1;
       else if (cmd_rsp.done) cmd_pending_r <= 1'b0;
       cmd_waiting_r <= i_cmd.valid && !cmd_ready;
@@ -176,9 +177,10 @@ module sk_meter_fv
     end
     for (int k = 0; k < METER_PROFILES; k++) assume (i_profiles[k] == profile_of(k));
     assume (i_apply == (APPLY && apply_ready && !applied_r));
-    for (int lane = 0; lane < LANES; lane++)
-    assume (i_req[lane].frame_length[FRAME_W-1:FRAME_BITS] == '0);
-    for (int lane = 0; lane < LANES; lane++) assume (i_req[lane].rule_id < RULE_ID_W'(2 * RULES));
+    for (int lane = 0; lane < LANES; lane++) begin
+      assume (i_req[lane].frame_length[FRAME_W-1:FRAME_BITS] == '0);
+      assume (i_req[lane].rule_id < RULE_ID_W'(2 * RULES));
+    end
     assume (i_cmd.row.rate_class < RATE_CLASS_W'(PROFILES_USED + 2));
     assume (i_cmd.row.peak_finish[METER_W-1:FINISH_BITS] == '0);
     assume (i_cmd.row.commit_finish[METER_W-1:FINISH_BITS] == '0);
@@ -201,6 +203,7 @@ module sk_meter_fv
   logic [LANES-1:0] done_metered_r[DISTANCES];
   logic [ROW_BITS-1:0] done_row_r[DISTANCES][LANES];
   logic [RATE_CLASS_W-1:0] done_class_r[DISTANCES][LANES];
+  color_e done_color_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -213,18 +216,23 @@ module sk_meter_fv
       for (int lane = 0; lane < LANES; lane++) begin
         req_line_r[lane][0]   <= i_req[lane];
         class_line_r[lane][0] <= i_class[lane];
-        for (int stage = 1; stage < REQ_DELAY; stage++)
-        req_line_r[lane][stage] <= req_line_r[lane][stage-1];
-        for (int stage = 1; stage < CLASS_DELAY; stage++)
-        class_line_r[lane][stage] <= class_line_r[lane][stage-1];
+        for (int stage = 1; stage < REQ_DELAY; stage++) begin
+          req_line_r[lane][stage] <= req_line_r[lane][stage-1];
+        end
+        for (int stage = 1; stage < CLASS_DELAY; stage++) begin
+          class_line_r[lane][stage] <= class_line_r[lane][stage-1];
+        end
       end
       done_metered_r[0] <= done_metered;
-      for (int distance = 1; distance < DISTANCES; distance++)
-      done_metered_r[distance] <= done_metered_r[distance-1];
+      for (int distance = 1; distance < DISTANCES; distance++) begin
+        done_metered_r[distance] <= done_metered_r[distance-1];
+      end
     end
     done_row_r[0] <= done_row;
-    for (int lane = 0; lane < LANES; lane++)
-    done_class_r[0][lane] <= class_line_r[lane][CLASS_DELAY-1].rate_class;
+    done_color_r  <= rsp[0].color;
+    for (int lane = 0; lane < LANES; lane++) begin
+      done_class_r[0][lane] <= class_line_r[lane][CLASS_DELAY-1].rate_class;
+    end
     for (int distance = 1; distance < DISTANCES; distance++) begin
       done_row_r[distance]   <= done_row_r[distance-1];
       done_class_r[distance] <= done_class_r[distance-1];
@@ -244,11 +252,12 @@ module sk_meter_fv
   logic [DISTANCES-1:0] after_update;
 
   always_comb begin
-    for (int distance = 0; distance < DISTANCES; distance++)
-    after_update[distance] = i_rst_n && done_metered[0] && done_metered_r[distance][0] &&
+    for (int distance = 0; distance < DISTANCES; distance++) begin
+      after_update[distance] = i_rst_n && done_metered[0] && done_metered_r[distance][0] &&
           done_row[0] == done_row_r[distance][0] &&
           class_line_r[0][CLASS_DELAY-1].rate_class != done_class_r[distance][0] &&
           rsp[0].color == COLOR_GREEN;
+    end
   end
 
   for (genvar distance = 0; distance < DISTANCES; distance++) begin : g_distance
@@ -261,6 +270,16 @@ module sk_meter_fv
   cover property (@(posedge i_clk) i_rst_n && cmd_rsp.done && cmd_taken_r.op == METER_OP_READ &&
       done_metered_r[0][0] && done_row_r[0][0] == ROW_BITS'(cmd_taken_r.rule_id) &&
       cmd_rsp.row.rate_class != '0);
+
+  // under the applied profiles, a key that finds the debt that a green key of its
+  // class left on its row in the cycle before
+  if (APPLY) begin : g_apply
+    c_forwarded_debt :
+    cover property (@(posedge i_clk) i_rst_n && done_metered[0] && done_metered_r[0][0] &&
+        done_row[0] == done_row_r[0][0] &&
+        class_line_r[0][CLASS_DELAY-1].rate_class == done_class_r[0][0] &&
+        done_color_r == COLOR_GREEN && rsp[0].color == COLOR_YELLOW);
+  end
 
   // both lanes on one row in one beat, lane 1 after a lane 0 that did not change the
   // row's committed finish

@@ -117,10 +117,12 @@ module sk_meter_order
       for (int lane = 0; lane < LANES; lane++) begin
         req_line_r[lane][0]   <= i_req[lane];
         class_line_r[lane][0] <= i_class[lane];
-        for (int stage = 1; stage < REQ_DELAY; stage++)
-        req_line_r[lane][stage] <= req_line_r[lane][stage-1];
-        for (int stage = 1; stage < CLASS_DELAY; stage++)
-        class_line_r[lane][stage] <= class_line_r[lane][stage-1];
+        for (int stage = 1; stage < REQ_DELAY; stage++) begin
+          req_line_r[lane][stage] <= req_line_r[lane][stage-1];
+        end
+        for (int stage = 1; stage < CLASS_DELAY; stage++) begin
+          class_line_r[lane][stage] <= class_line_r[lane][stage-1];
+        end
       end
     end
   end
@@ -341,8 +343,9 @@ module sk_meter_order
     if (cmd_pending_r && o_cmd_rsp.done) begin
       q = cmd_row;
       entry = shadow_r[q];
-      for (int s = 0; s < COMMAND_CHECK_SLOT; s++)
-      if (slot_valid[s] && slot_index[s] == q) entry = slot_entry[s];
+      for (int s = 0; s < COMMAND_CHECK_SLOT; s++) begin
+        if (slot_valid[s] && slot_index[s] == q) entry = slot_entry[s];
+      end
       peak = entry.row.rate_class <= PROFILES_USED ? peak_clock[entry.row.rate_class] : '0;
       commit = entry.row.rate_class <= PROFILES_USED ? commit_clock[entry.row.rate_class] : '0;
       entry = rebase(entry, peak, commit);
@@ -388,8 +391,9 @@ module sk_meter_order
         q = key_row[lane];
         slot = KEY_SLOT + 2 * lane;
         entry = shadow_r[q];
-        for (int s = 0; s < SLOTS; s++)
-        if (s < slot && slot_valid[s] && slot_index[s] == q) entry = slot_entry[s];
+        for (int s = 0; s < SLOTS; s++) begin
+          if (s < slot && slot_valid[s] && slot_index[s] == q) entry = slot_entry[s];
+        end
         peak = entry.row.rate_class <= PROFILES_USED ? peak_clock[entry.row.rate_class] : '0;
         commit = entry.row.rate_class <= PROFILES_USED ? commit_clock[entry.row.rate_class] : '0;
         entry = rebase(entry, peak, commit);
@@ -451,9 +455,10 @@ module sk_meter_order
   logic [LANES-1:0] class_valid;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++)
-    class_valid[lane] = !i_class[lane].metered ||
+    for (int lane = 0; lane < LANES; lane++) begin
+      class_valid[lane] = !i_class[lane].metered ||
           (req_line_r[lane][STAGE_SELECT-STAGE_ACTION-1].valid && i_class[lane].rate_class != '0);
+    end
   end
 
   a_class_after_request :
