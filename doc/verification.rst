@@ -804,13 +804,18 @@ Formal proofs
 -------------
 
 ``make formal`` runs every proof under ``formal/`` with SymbiYosys but the
-two-lane reclaim proof, which takes 21 to 39 minutes and so runs in
-``make formal-long``, outside CI like the protocol models. A proof that fails,
-is left undecided or passes its time limit (``FORMAL_TIMEOUT``, 1,800 s, and
-3,600 s for the two-lane reclaim proof) fails its target, and so does a cover
-statement that is not reached. With ``-j4`` the target takes about four
-minutes. Proof properties are written as clocked assertions of one
-expression, which both Yosys and the simulator accept.
+two-lane reclaim proof, which takes 21 to 39 minutes, and the deeper two-lane
+meter proof and the meter proofs under applied profiles (see
+`Meter order proof`_). These run in ``make formal-long``, outside CI like the
+protocol models. A proof that fails, is left undecided or passes its time
+limit (``FORMAL_TIMEOUT``, 1,800 s, and 3,600 s for the two-lane reclaim
+proof, ``METER_FORMAL_TIMEOUT``, 900 s, for each meter task of
+``make formal`` and ``METER_FORMAL_LONG_TIMEOUT``, 7,200 s, for those of
+``make formal-long``) fails its target, and so does a cover statement that is
+not reached. With ``-j4`` the target took about four minutes before the meter
+tasks were added, which take about ten minutes of processor time between
+them. Proof properties are written as clocked assertions of one expression,
+which both Yosys and the simulator accept.
 
 .. list-table::
    :header-rows: 1
@@ -847,6 +852,27 @@ expression, which both Yosys and the simulator accept.
        and 5 bits
      - bounded model check
      - 30 cycles from reset
+   * - Every metered key gets the color, and every read command the row, that
+       the meter's updates applied one at a time in key order give
+     - ``formal/meter``: ``sk_meter`` at its ports, 4 rules, 1 lane, profiles
+       at their reset value
+     - bounded model check
+     - 22 cycles from reset (11 cycles of results)
+   * - The same with two lanes, lane 0 before lane 1
+     - ``formal/meter``: ``sk_meter`` with 2 lanes, 4 rules
+     - bounded model check
+     - 18 cycles from reset (7 of results), and 20 in ``make formal-long``
+   * - The same under two applied profiles, one with refill
+     - ``formal/meter``: 4 rules, 1 and 2 lanes (``make formal-long``)
+     - bounded model check
+     - 50 cycles from reset with one lane (8 cycles of results) and 48 with
+       two (6)
+   * - The codec gives back the data of every codeword that its encoder
+       writes, without an error
+     - ``formal/meter``: ``sk_secded_enc`` and ``sk_secded_dec`` at 68 and
+       69 data bits
+     - bounded model check of a circuit without state
+     - 1 (complete)
 
 Reclaim proof
 ~~~~~~~~~~~~~
@@ -945,6 +971,146 @@ lanes. ``stats_forwarding_random_lanes2`` runs the same stimulus with a hit in
 each lane drawn apart, forwarding distances counted per lane, and the model's
 snapshot as the sum of both lanes' hits. It also fails unless at least 100
 cycles have both lanes on one rule.
+
+Meter order proof
+~~~~~~~~~~~~~~~~~
+
+The harness ``sk_meter_fv`` drives ``sk_meter`` at its ports and checks it
+with ``sk_meter_order``, a checker that sees only those ports. The checker
+keeps a shadow of every meter row, changed one update at a time in key order:
+a key at its result stage, lane 0 before lane 1, and a command in the cycle of
+its done. Each key is applied with the specification's arithmetic, with the
+clocks and profiles that the checker builds from the applies it sees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_key_color``
+     - A metered key's color and red drop are those of the shadow.
+   * - ``a_read_row``
+     - A read command returns the shadow's row.
+   * - ``a_clocks``
+     - Each clock port gives the checker's clock of its cycle.
+   * - ``a_command_between_keys``
+     - A command's done never comes with a metered key at the result stage.
+   * - ``a_done_after_command``
+     - A done comes only for a command that was taken.
+   * - ``a_apply_spacing``
+     - ``o_apply_ready`` stays low for 39 cycles after an apply.
+
+The proofs are bounded, from reset, at 4 rules with banks of flops. Keys in
+either lane carry any rule ID below 8, so two IDs share each row, and any
+class of profiles 1 and 2, metered or not, in any cycle after the
+initialization. Commands read, write or reset any row, one at a time, and the
+sweep is switched on and off freely. No error is injected. The first key
+reaches the result stage in step 11.
+
+The 32-bit arithmetic makes the proofs slow. Under two fixed profiles, with
+frames of up to 7 bytes and written finish values below 32, the one-lane
+proof needs nine minutes for eight cycles of results, which can start only 40
+cycles after the apply. The CI tasks therefore leave every profile at its
+reset value of zero, and write commands set finish values of 0 or 1
+and a class below 4. A key then passes only a zero-length frame on a row that
+it finds full, and its color shows whether it found the row of another class,
+full, or with a leading finish value. A key that takes an older state of its
+row, or a row that lost an update, therefore gets another color, and a read
+returns another row. The apply tasks apply two fixed profiles as early as the
+meter takes them, one refilling at one byte and half a byte a cycle, with
+bursts of 4 to 12 bytes, frames of up to 7 bytes and written finish values
+below 32, so that keys move the finish values through the meter's adders.
+The meter takes the apply in step 2, and keys and commands start in step 37,
+so that every key sees the profiles in force, with results from step 42.
+These tasks check the assertions from step 37 on (``skip``), because the
+solver spent minutes on the empty cycles before. Only the clock ports and the
+apply spacing can fail there, and the simulator checks both.
+
+The proofs read a model of the SECDED codec in place of ``sk_secded_enc`` and
+``sk_secded_dec``, which stores the data bits and reports no error, because
+the parity trees took the solver most of its time. Without injection every
+codeword in a bank comes from the encoder or is the zero codeword, and the
+codec tasks prove for the meter's row widths that the codec gives back the
+data of every encoder output without an error flag, as the model does. They
+read a copy of the decoder in which ``$onehot`` is written out, because
+Yosys's SystemVerilog reader lacks it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Run time alone
+   * - ``lanes1``
+     - 22
+     - 150 s, and 223 s on a loaded machine
+   * - ``lanes2``
+     - 18
+     - 223 s, and 278 s on a loaded machine
+   * - ``deep2`` (``make formal-long``)
+     - 20
+     - 706 to 768 s
+   * - ``apply1`` (``make formal-long``)
+     - 50
+     - 539 to 572 s
+   * - ``apply2`` (``make formal-long``)
+     - 48
+     - 2,503 s on a loaded machine
+   * - ``cover1``, ``cover2``
+     - 24
+     - 25 s and 57 s
+   * - ``cover_apply1``
+     - 50
+     - 117 s
+   * - ``codec68``, ``codec69``
+     - 1
+     - 18 to 22 s and 3 s
+
+The proof tasks run on the bitwuzla solver, which took 81 s for 18 steps with
+one lane where yices took 3.5 minutes. The cover tasks reach a key that
+follows a key of another class on its row at each distance from 1 to 6 cycles
+(steps 12 to 17), a read one cycle after a key on its row (step 12) and, with
+two lanes, both lanes on one row in a beat (step 13). Under the applied
+profiles ``cover_apply1`` (in ``make formal``) reaches the same distances in
+steps 44 to 49, and a yellow key on a row that a green key of its class left
+in debt one cycle before (step 44).
+
+A fault planted in a copy of ``sk_meter``, which drops the forwarding of an
+update three cycles ahead, fails the one-lane task at step 14 on
+``a_read_row`` (38 s) and the two-lane task at step 14 (105 s). With read
+commands left out, the one-lane task fails at step 15 on ``a_key_color``
+(43 s). ``meter_order_random`` fails on the same copy.
+
+The same checker runs in the simulator in ``meter_order_random`` and
+``meter_order_random_lanes2``, on ``sk_meter_fv`` with the real codec (the
+harness's assumptions are compiled only for the proofs), at 8 rules and with
+all 15 profiles modeled. The checker adds the assertions in implication form
+and the input rules of the proof: a class only after a request, an apply only
+while ``o_apply_ready`` is high, and one command at a time. The test drives
+8,000 cycles of keys on three hot rules and on the others, with rule IDs at
+and above ``RULES``, random profiles applied when the meter takes them,
+commands and sweep changes. Keys come in 90 % and then 40 % of the cycles that
+can carry a result. Injected single and double errors follow with the sweep
+off and keys in 30 % of those cycles, and a reset in traffic ends the run. It
+fails unless it sees 3,000 metered keys, 100 keys at each distance from 1 to
+6 cycles after a key of the same row, 100 of each color, 100 reads, 100
+writes and resets, 5 applies, 10 injections and 5 keys that find an
+uncorrectable row, and, with two lanes, 100 beats with both lanes on one row.
+Each takes about 10 s. At 32,768 rules the same traffic took 32 s, and its
+assertions held.
+
+A row written by a command near an injection is left unchecked until a clean
+write, because the sweep may rewrite it full at a time that the ports do not
+show. A key or read that reports an uncorrectable error is accepted only on a
+row written with an injection, and leaves the shadow's row full. A row whose
+finish value lags its clock by nearly 2^30 is rebased in the shadow when both
+buckets are full, and is left unchecked when one bucket leads, for the same
+reason.
+
+``formal/meter/sk_meter_bind.sv`` binds the checker into every ``sk_meter``.
+A bench that adds ``formal/meter/sk_meter_order.sv`` and
+``formal/meter/sk_meter_bind.sv`` after the meter's files runs the checks on
+its own traffic, with the input rules above.
 
 Mutation testing
 ----------------
