@@ -6,6 +6,7 @@ sk_fifo.sv
 // memories
 sk_ram_macro_1rw.sv
 sk_ram_macro_1r1w.sv
+sk_ram_mux.sv
 sk_ram_1rw.sv
 sk_ram_1r1w.sv
 sk_secded_enc.sv
@@ -16,10 +17,12 @@ sk_mnt_stage.sv
 // lookup
 sk_ingress.sv
 sk_normalize.sv
+sk_desc_bank.sv
 sk_root.sv
 sk_keyline.sv
 sk_rule_match.sv
 sk_tree_mem.sv
+sk_tree_level.sv
 sk_cut_index.sv
 sk_cut.sv
 sk_split.sv
@@ -42,6 +45,7 @@ sk_update.sv
 sk_csr_pkg.sv
 sk_csr_counters.sv
 sk_csr_write.sv
+sk_csr_meter.sv
 sk_csr_read.sv
 sk_csr.sv
 

@@ -41,7 +41,6 @@ module sk_meter
   localparam int CW = secded_cw_width(DATA_W);
   localparam logic [RULE_BITS-1:0] LAST_RULE = RULE_BITS'(RULES - 1);
   localparam meter_row_t FULL_ROW = '0;
-  localparam int SOURCES = LANES + 1;
 
   // what a slot without a key carries
   typedef enum logic [1:0] {
@@ -89,8 +88,11 @@ module sk_meter
   meter_op_e command_op_r;
   meter_row_t command_row_r;
   logic command_done;
-  logic failed;
-  logic [RULE_BITS-1:0] failed_row;
+  logic repair_held[METER_REPAIRS];
+  logic [RULE_BITS-1:0] repair_rule[METER_REPAIRS];
+  logic repair_refused[LANES];
+  logic fail[LANES];
+  logic [RULE_BITS-1:0] loop_rule_r[LANES];
   logic read[LANES];
   logic [RULE_BITS-1:0] read_rule[LANES];
 
@@ -102,22 +104,25 @@ module sk_meter
       .RULES(RULES),
       .LANES(LANES)
   ) u_issue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_done   (init_done),
-      .i_key_read    (key_read),
-      .i_cmd         (i_cmd),
-      .o_cmd_ready   (o_cmd_ready),
-      .i_command_done(command_done),
-      .o_command_op  (command_op_r),
-      .o_command_row (command_row_r),
-      .i_sweep_enable(i_sweep_enable),
-      .i_failed      (failed),
-      .i_failed_row  (failed_row),
-      .o_repair_go   (repair_go),
-      .o_command_go  (command_go),
-      .o_sweep_go    (sweep_go),
-      .o_row         (issue_row)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_init_done     (init_done),
+      .i_key_read      (key_read),
+      .i_cmd           (i_cmd),
+      .o_cmd_ready     (o_cmd_ready),
+      .i_command_done  (command_done),
+      .o_command_op    (command_op_r),
+      .o_command_row   (command_row_r),
+      .i_sweep_enable  (i_sweep_enable),
+      .i_fail          (fail),
+      .i_fail_rule     (loop_rule_r),
+      .o_repair_held   (repair_held),
+      .o_repair_rule   (repair_rule),
+      .o_repair_refused(repair_refused),
+      .o_repair_go     (repair_go),
+      .o_command_go    (command_go),
+      .o_sweep_go      (sweep_go),
+      .o_row           (issue_row)
   );
 
   always_comb begin
@@ -193,14 +198,37 @@ module sk_meter
   record_t write_record_r[LANES];
   record_t written_record_r[LANES];
 
-  // forwarding from slots a - 3 to a - 5, newest last
-  logic old_hit[LANES];
+  // Each repair entry keeps the row of its rule as the updates of slots up to
+  // a - 4 left it, so it stands in for the memory's row until the repair has
+  // written every bank.
+  state_t repair_state_r[METER_REPAIRS];
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < METER_REPAIRS; entry++) begin
+      for (int writer = 0; writer < LANES; writer++) begin
+        if (hits(
+                result_record_r[writer].valid, result_record_r[writer].rule, repair_rule[entry]
+            )) begin
+          repair_state_r[entry] <= result_record_r[writer].state;
+        end
+      end
+    end
+  end
+
+  // forwarding from the repair entries, then slots a - 5 to a - 3, newest last
+  logic   old_hit  [LANES];
   state_t old_state[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       old_hit[lane]   = 1'b0;
       old_state[lane] = '0;
+      for (int entry = 0; entry < METER_REPAIRS; entry++) begin
+        if (hits(repair_held[entry], repair_rule[entry], correct_rule_r[lane])) begin
+          old_hit[lane]   = 1'b1;
+          old_state[lane] = repair_state_r[entry];
+        end
+      end
       for (int writer = 0; writer < LANES; writer++) begin
         if (hits(
                 written_record_r[writer].valid, written_record_r[writer].rule, correct_rule_r[lane]
@@ -269,22 +297,17 @@ module sk_meter
     bounds_uncorrectable_r <= memory_uncorrectable;
   end
 
-  // One-hot profile select. A slot without a key selects by the class of the
-  // row it read, for the re-base test.
-  logic [METER_PROFILES-1:0] bounds_select_r[LANES];
+  // profile select, one-hot, at the correct stage
+  logic [METER_PROFILES-1:0] profile_select[LANES];
   logic [METER_W-1:0] peak_clock[LANES];
   logic [METER_W-1:0] commit_clock[LANES];
   logic [METER_BURST_W-1:0] peak_burst[LANES];
   logic [METER_BURST_W-1:0] commit_burst[LANES];
   logic red_drop[LANES];
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane == 0 && correct_op_r != OP_NONE) begin
-        bounds_select_r[lane] <= METER_PROFILES'(1) << memory_row[0].rate_class;
-      end else begin
-        bounds_select_r[lane] <= METER_PROFILES'(1) << i_class[lane].rate_class;
-      end
+      profile_select[lane] = METER_PROFILES'(1) << i_class[lane].rate_class;
     end
   end
 
@@ -298,7 +321,7 @@ module sk_meter
       .o_apply_ready     (o_apply_ready),
       .o_peak_clock      (o_peak_clock),
       .o_commit_clock    (o_commit_clock),
-      .i_select          (bounds_select_r),
+      .i_select          (profile_select),
       .o_peak_clock_sel  (peak_clock),
       .o_commit_clock_sel(commit_clock),
       .o_peak_burst_sel  (peak_burst),
@@ -312,17 +335,13 @@ module sk_meter
     return METER_W'(prefix_add(SUM_MAX_W'(x), SUM_MAX_W'(inverse), 1'b1));
   endfunction
 
-  // re-base test against the clocks of the memory row's class
-  logic lagging;
+  // clocks of the memory row's class, for the re-base test and the finish values it moves
+  logic [METER_W-1:0] loop_lag_peak_clock_r;
+  logic [METER_W-1:0] loop_lag_commit_clock_r;
 
-  always_comb begin
-    logic [METER_W-1:0] peak_lag;
-    logic [METER_W-1:0] commit_lag;
-    peak_lag = subtract(peak_clock[0], bounds_memory_r[0].row.peak_finish);
-    commit_lag = subtract(commit_clock[0], bounds_memory_r[0].row.commit_finish);
-    lagging = (bounds_memory_r[0].row.rate_class != '0) &&
-        ((peak_lag[METER_W-1:METER_W-2] == 2'b01 && peak_lag[METER_W-3:0] != '0) ||
-         (commit_lag[METER_W-1:METER_W-2] == 2'b01 && commit_lag[METER_W-3:0] != '0));
+  always_ff @(posedge i_clk) begin
+    loop_lag_peak_clock_r   <= o_peak_clock[bounds_memory_r[0].row.rate_class];
+    loop_lag_commit_clock_r <= o_commit_clock[bounds_memory_r[0].row.rate_class];
   end
 
   // forwarding from slot a - 2, and the select of slot a - 1 for the loop
@@ -372,69 +391,83 @@ module sk_meter
     end
   end
 
+  // Every command and repair writes every bank with equal tags. So does a
+  // sweep step whose row is not in flight, a clean row back unchanged, which
+  // keeps its error and re-base tests out of the forwarding select and changes
+  // no row or color.
+  logic op_write;
+
+  always_comb begin
+    case (bounds_op_r)
+      OP_SWEEP: op_write = (previous_select[0] == '0) && base_memory[0];
+      OP_COMMAND, OP_REPAIR: op_write = 1'b1;
+      default: op_write = 1'b0;
+    endcase
+  end
+
   // loop stage
   logic [LANES-1:0] loop_metered_r;
   op_e loop_op_r;
   logic [RATE_CLASS_W-1:0] loop_class_r[LANES];
-  logic [RULE_BITS-1:0] loop_rule_r[LANES];
   logic loop_paired_r;
   state_t loop_base_r[LANES];
   logic loop_base_memory_r[LANES];
-  logic [SOURCES-1:0] loop_pick_r[LANES];
+  state_t loop_feed_r[LANES][LANES];
+  logic loop_use_base_r[LANES];
   logic [BANKS-1:0] loop_corrected_r;
   logic [BANKS-1:0] loop_uncorrectable_r;
-  logic loop_lagging_r;
+  logic loop_op_write_r;
   logic loop_red_drop_r[LANES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loop_metered_r <= '0;
       loop_op_r <= OP_NONE;
+      loop_op_write_r <= 1'b0;
       loop_paired_r <= 1'b0;
     end else begin
       loop_metered_r <= bounds_metered_r;
       loop_op_r <= bounds_op_r;
+      loop_op_write_r <= op_write;
       loop_paired_r <= paired;
     end
   end
 
+  // Each lane takes its own copy of the rows of slot a - 1, zero unless the
+  // lane takes that row, and of the base, zero unless it takes the base. The
+  // loop then ORs its row together without a select, and the copies are not
+  // joined with the result stage's flops, which drive every other reader.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      loop_pick_r[lane] <= {previous_select[lane], previous_select[lane] == '0};
+      for (int writer = 0; writer < LANES; writer++) begin
+        loop_feed_r[lane][writer] <= previous_select[lane][writer] ? loop_record[writer].state : '0;
+      end
+      loop_base_r[lane] <= (previous_select[lane] == '0) ? base_state[lane] : '0;
+      loop_use_base_r[lane] <= (previous_select[lane] == '0);
     end
     loop_class_r <= bounds_class_r;
     loop_rule_r <= bounds_rule_r;
-    loop_base_r <= base_state;
     loop_base_memory_r <= base_memory;
     loop_corrected_r <= bounds_corrected_r;
     loop_uncorrectable_r <= bounds_uncorrectable_r;
-    loop_lagging_r <= lagging;
     loop_red_drop_r <= red_drop;
   end
 
   // the newest row: the update of slot a - 1, else the base
-  state_t source_state[LANES][SOURCES];
-  meter_row_t source_row[LANES][SOURCES];
   state_t current[LANES];
+  meter_row_t current_row[LANES];
   logic memory_used[LANES];
-  logic base_fail[LANES];
-  logic fail[LANES];
   meter_row_t loop_row[LANES];
   color_e loop_color[LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      current[lane] = '0;
-      for (int source = 0; source < SOURCES; source++) begin
-        source_state[lane][source] = (source == 0) ? loop_base_r[lane] :
-            result_record_r[source-1].state;
-        source_row[lane][source] = source_state[lane][source].row;
-        if (loop_pick_r[lane][source]) current[lane] |= source_state[lane][source];
-      end
-      memory_used[lane] = loop_pick_r[lane][0] && loop_base_memory_r[lane];
-      base_fail[lane] = loop_metered_r[lane] && loop_base_memory_r[lane] &&
+      current[lane] = loop_base_r[lane];
+      for (int writer = 0; writer < LANES; writer++) current[lane] |= loop_feed_r[lane][writer];
+      current_row[lane] = current[lane].row;
+      memory_used[lane] = loop_use_base_r[lane] && loop_base_memory_r[lane];
+      fail[lane] = loop_metered_r[lane] && memory_used[lane] &&
           (|(loop_uncorrectable_r & reader_banks(lane)));
-      fail[lane] = base_fail[lane] && loop_pick_r[lane][0];
     end
   end
 
@@ -450,40 +483,46 @@ module sk_meter
       .i_commit_burst(commit_burst),
       .i_paired      (loop_paired_r),
       .i_class       (loop_class_r),
-      .i_fail        (base_fail),
-      .i_row         (source_row),
-      .i_pick        (loop_pick_r),
+      .i_fail        (fail),
+      .i_row         (current_row),
       .o_color       (loop_color),
       .o_row         (loop_row)
   );
 
-  // The sweep writes only to correct or re-base a row, and every command and
-  // repair writes. Each writes every bank with equal tags.
-  logic any_corrected;
+  // row of a slot without a key, where a sweep step that writes has the memory row as its base
+  function automatic logic in_lag_band(logic [METER_W-1:0] lag);
+    return lag[METER_W-1:METER_W-2] == 2'b01 && lag[METER_W-3:0] != '0;
+  endfunction
+
+  logic peak_lagging;
+  logic commit_lagging;
+
+  always_comb begin
+    logic [METER_W-1:0] peak_lag;
+    logic [METER_W-1:0] commit_lag;
+    peak_lag = subtract(loop_lag_peak_clock_r, loop_base_r[0].row.peak_finish);
+    commit_lag = subtract(loop_lag_commit_clock_r, loop_base_r[0].row.commit_finish);
+    peak_lagging = (loop_base_r[0].row.rate_class != '0) && in_lag_band(peak_lag);
+    commit_lagging = (loop_base_r[0].row.rate_class != '0) && in_lag_band(commit_lag);
+  end
+
   logic any_uncorrectable;
-  logic op_write;
   meter_row_t op_row;
 
-  assign any_corrected = |loop_corrected_r;
   assign any_uncorrectable = |loop_uncorrectable_r;
 
   always_comb begin
-    op_write = 1'b0;
-    op_row   = current[0].row;
+    op_row = current[0].row;
     case (loop_op_r)
       OP_SWEEP: begin
-        op_write = memory_used[0] && (any_corrected || any_uncorrectable || loop_lagging_r);
-        if (any_uncorrectable || loop_lagging_r) op_row = FULL_ROW;
+        if (peak_lagging) op_row.peak_finish = loop_lag_peak_clock_r;
+        if (commit_lagging) op_row.commit_finish = loop_lag_commit_clock_r;
+        if (any_uncorrectable) op_row = FULL_ROW;
       end
       OP_COMMAND: begin
-        op_write = 1'b1;
         if (command_op_r == METER_OP_WRITE) op_row = command_row_r;
         else if (command_op_r == METER_OP_RESET) op_row = FULL_ROW;
         else if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
-      end
-      OP_REPAIR: begin
-        op_write = 1'b1;
-        if (memory_used[0] && any_uncorrectable) op_row = FULL_ROW;
       end
       default: ;
     endcase
@@ -495,7 +534,7 @@ module sk_meter
     for (int writer = 0; writer < LANES; writer++) begin
       if (loop_op_r != OP_NONE) begin
         loop_record[writer] = '{
-            valid: op_write,
+            valid: loop_op_write_r,
             rule: loop_rule_r[0],
             state: '{tags: '0, row: op_row}
         };
@@ -609,18 +648,6 @@ module sk_meter
   assign o_sweep_passes = sweep_passes_r;
   assign o_inj_taken = inject_r;
 
-  // a failed key's row is rewritten to every bank with equal tags, lane 0's first
-  always_comb begin
-    failed = 1'b0;
-    failed_row = loop_rule_r[0];
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (loop_op_r == OP_NONE && fail[lane]) begin
-        failed = 1'b1;
-        failed_row = loop_rule_r[lane];
-      end
-    end
-  end
-
   // write stage and the slot after it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -689,20 +716,27 @@ module sk_meter
   default clocking @(posedge i_clk);
   endclocking
 
-  // every row as the updates up to the loop stage left it, for the forwarding check
-  state_t shadow_r[RULES];
-  logic uncorrectable_seen_r;
+  // Every row as the updates up to the loop stage left it, for the forwarding
+  // check. A row whose repair was refused keeps a faulty bank and is not
+  // checked until a command or the sweep has written every bank.
+  state_t shadow_r [RULES];
+  logic   unknown_r[RULES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int rule = 0; rule < RULES; rule++) shadow_r[rule] <= '0;
-      uncorrectable_seen_r <= 1'b0;
+      for (int rule = 0; rule < RULES; rule++) begin
+        shadow_r[rule]  <= '0;
+        unknown_r[rule] <= 1'b0;
+      end
     end else begin
       for (int writer = 0; writer < LANES; writer++) begin
         if (loop_record[writer].valid)
           shadow_r[loop_record[writer].rule] <= loop_record[writer].state;
       end
-      if (|loop_uncorrectable_r) uncorrectable_seen_r <= 1'b1;
+      if (loop_op_r != OP_NONE && loop_record[0].valid) unknown_r[loop_rule_r[0]] <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (repair_refused[lane]) unknown_r[loop_rule_r[lane]] <= 1'b1;
+      end
     end
   end
 
@@ -712,14 +746,56 @@ module sk_meter
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_checked[lane] = (loop_op_r == OP_NONE) ? loop_metered_r[lane] && !fail[lane] :
+      lane_checked[lane] = (loop_op_r == OP_NONE) ?
+          loop_metered_r[lane] && !fail[lane] && !(lane > 0 && loop_paired_r && fail[0]) :
           (lane == 0) && !(memory_used[0] && any_uncorrectable);
-      lane_current[lane] = !lane_checked[lane] || uncorrectable_seen_r ||
+      lane_current[lane] = !lane_checked[lane] || unknown_r[loop_rule_r[lane]] ||
           current[lane] == shadow_r[loop_rule_r[lane]];
       lane_class_valid[lane] = !i_class[lane].metered || (correct_key_r[lane] &&
                                                          i_class[lane].rate_class != '0);
     end
   end
+
+  // each finish value of a written sweep row as kept, or moved up to the clock
+  // of a key in the step's place when it lags by more than the re-base lag
+  logic [METER_W-1:0] place_peak_clock_r[METER_PROFILES];
+  logic [METER_W-1:0] place_commit_clock_r[METER_PROFILES];
+  meter_row_t swept_row;
+
+  always_ff @(posedge i_clk) begin
+    place_peak_clock_r   <= o_peak_clock;
+    place_commit_clock_r <= o_commit_clock;
+  end
+
+  function automatic logic [METER_W-1:0] swept(logic [METER_W-1:0] finish,
+                                               logic [METER_W-1:0] clock, logic live);
+    logic [METER_W-1:0] behind;
+    behind = clock - finish;
+    if (live && behind > METER_W'(METER_REBASE_LAG) && !behind[METER_W-1]) return clock;
+    return finish;
+  endfunction
+
+  always_comb begin
+    swept_row = current[0].row;
+    swept_row.peak_finish = swept(
+      current[0].row.peak_finish,
+      place_peak_clock_r[current[0].row.rate_class],
+      current[0].row.rate_class != '0
+    );
+    swept_row.commit_finish = swept(
+      current[0].row.commit_finish,
+      place_commit_clock_r[current[0].row.rate_class],
+      current[0].row.rate_class != '0
+    );
+  end
+
+  a_sweep_rebase :
+  assert property (disable iff (!i_rst_n) loop_op_r == OP_SWEEP && loop_record[0].valid &&
+      !any_uncorrectable |-> op_row == swept_row);
+
+  a_sweep_full_on_uncorrectable :
+  assert property (disable iff (!i_rst_n) loop_op_r == OP_SWEEP && loop_record[0].valid &&
+      any_uncorrectable |-> op_row == FULL_ROW);
 
   a_key_after_init :
   assert property (disable iff (!i_rst_n) |key_read |-> init_done);
@@ -735,9 +811,12 @@ module sk_meter
   a_one_slot_kind :
   assert property (disable iff (!i_rst_n) loop_op_r != OP_NONE |-> loop_metered_r == '0);
 
+  a_repair_takes_entry :
+  assert property (disable iff (!i_rst_n) loop_op_r == OP_REPAIR |-> !memory_used[0]);
+
   a_paired_lane_reads_nothing :
   assert property (disable iff (!i_rst_n) loop_paired_r |-> !memory_used[LANES-1] &&
-      loop_pick_r[LANES-1] == loop_pick_r[0]);
+      loop_use_base_r[LANES-1] == loop_use_base_r[0]);
 
   a_no_update_during_init :
   assert property (disable iff (!i_rst_n) !init_done |-> loop_record[0].valid == 1'b0 &&
@@ -746,12 +825,40 @@ module sk_meter
   a_injection_named_bank :
   assert property (disable iff (!i_rst_n) inject |-> inject_offset < MEM_ID_W'(BANKS));
 
+  // a new entry takes its row from the failed beat's update in the next cycle
+  logic held_before_r[METER_REPAIRS];
+  logic [RULE_BITS-1:0] rule_before_r[METER_REPAIRS];
+
+  always_ff @(posedge i_clk) begin
+    held_before_r <= repair_held;
+    rule_before_r <= repair_rule;
+  end
+
+  for (genvar entry = 0; entry < METER_REPAIRS; entry++) begin : g_entry_check
+    logic filled;
+    assign filled = repair_held[entry] &&
+        !(held_before_r[entry] && rule_before_r[entry] == repair_rule[entry]);
+
+    a_entry_loaded :
+    assert property (disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && filled |-> hits(
+        result_record_r[0].valid, result_record_r[0].rule, repair_rule[entry]
+    ) || hits(
+        result_record_r[LANES-1].valid, result_record_r[LANES-1].rule, repair_rule[entry]
+    ));
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     a_select_one_hot :
     assert property (disable iff (!i_rst_n) $onehot0(previous_select[lane]));
 
-    a_pick_one_hot :
-    assert property (disable iff (!i_rst_n) $past(i_rst_n) |-> $onehot(loop_pick_r[lane]));
+    // only the row that the lane takes is nonzero
+    a_one_row_taken :
+    assert property (disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (loop_use_base_r[lane] ? (loop_feed_r[lane][0] == '0 &&
+                                    loop_feed_r[lane][LANES-1] == '0) : loop_base_r[lane] == '0));
 
     // the newest row of every update reaches the loop, in key order
     a_forward_current :

@@ -23,6 +23,8 @@ package sk_pkg;
   localparam int TUSER_W = 64;
   localparam int MAX_LANES = 2;
   localparam int LANE_W = 1;
+  // keys of one beat, 0 to MAX_LANES
+  localparam int KEY_COUNT_W = LANE_W + 1;
 
   // pipeline timing, in cycles after the key handshake
   localparam int LATENCY = 40;
@@ -121,6 +123,7 @@ package sk_pkg;
   localparam int METER_REBASE_LAG = 1 << (METER_W - 2);
   localparam int METER_WINDOW = STAGE_RESULT + 1 - (STAGE_ACTION + 1);
   localparam logic [MEM_ID_W-1:0] MEM_ID_METER = 7'h48;
+  localparam int METER_REPAIRS = 2;
 
   typedef enum logic [1:0] {
     COLOR_GREEN  = 2'd0,
@@ -651,6 +654,19 @@ package sk_pkg;
     return present;
   endfunction
 
+  // error reports by memory ID: the memories of the network, then the meter banks
+  localparam int ECC_IDS = int'(MEM_ID_METER) + MAX_LANES * MAX_LANES;
+
+  function automatic logic meter_bank_exists(int index, int lanes);
+    return index >= int'(MEM_ID_METER) && index - int'(MEM_ID_METER) < meter_banks(lanes);
+  endfunction
+
+  // reports that can arrive in one cycle: a key read of every copy and a scrub
+  // read of every memory, and one from each meter bank
+  function automatic int ecc_reports(int lanes);
+    return (lanes + 1) * MNT_MEMS + meter_banks(lanes);
+  endfunction
+
   // region and commit control
   typedef enum logic [1:0] {
     REGION_FREE     = 2'd0,
@@ -799,6 +815,9 @@ package sk_pkg;
     logic bad_key;
     logic route_hit;
     logic route_miss;
+    logic green;
+    logic yellow;
+    logic red;
   } result_events_t;
 
   typedef struct packed {
