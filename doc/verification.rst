@@ -1235,7 +1235,7 @@ Yosys's SystemVerilog reader lacks it.
      - 150 s, and 223 s on a loaded machine
    * - ``lanes2``
      - 18
-     - 223 s, and 278 s on a loaded machine
+     - 223 to 251 s, and 278 s on a loaded machine
    * - ``deep2`` (``make formal-long``)
      - 20
      - 706 to 768 s
@@ -1266,7 +1266,7 @@ in debt one cycle before (step 44).
 
 A fault planted in a copy of ``sk_meter``, which drops the forwarding of an
 update three cycles ahead, fails the one-lane task at step 14 on
-``a_read_row`` (38 s) and the two-lane task at step 14 (105 s). With read
+``a_read_row`` (38 to 43 s) and the two-lane task at step 14 (95 to 105 s). With read
 commands left out, the one-lane task fails at step 15 on ``a_key_color``
 (43 s). ``meter_order_random`` fails on the same copy.
 
@@ -1291,10 +1291,14 @@ assertions held.
 A row written by a command near an injection is left unchecked until a clean
 write, because the sweep may rewrite it full at a time that the ports do not
 show. A key or read that reports an uncorrectable error is accepted only on a
-row written with an injection, and leaves the shadow's row full. A row whose
-finish value lags its clock by nearly 2^30 is rebased in the shadow when both
-buckets are full, and is left unchecked when one bucket leads, for the same
-reason.
+row written with an injection, and leaves the shadow's row full. With two
+lanes that row stays unchecked until a clean write, because a failure that
+finds both repair entries held leaves the faulty bank, and a key in the other
+lane may then take the other writer's older row. A finish value that lags its
+clock by nearly 2^30 is moved to its clock in the shadow, as the sweep will
+move it, and a read may then return either value of that bucket. The shadow
+looks for such values in one row a cycle and in every row that an update
+touches.
 
 ``formal/meter/sk_meter_bind.sv`` binds the checker into every ``sk_meter``.
 A bench that adds ``formal/meter/sk_meter_order.sv`` and

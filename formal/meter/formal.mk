@@ -29,7 +29,7 @@ $(addprefix formal-meter-,$(METER_FORMAL_TASKS) $(METER_FORMAL_LONG_TASKS)): for
 
 # the order assertions in the simulator, driven by random traffic with the real codec
 METER_ORDER_FILES := rtl/sk_pkg.sv rtl/sk_secded_enc.sv rtl/sk_secded_dec.sv \
-	rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_1r1w.sv rtl/sk_macros.f rtl/sk_meter_profiles.sv \
+	rtl/sk_ram_macro_1r1w.sv rtl/sk_ram_mux.sv rtl/sk_ram_1r1w.sv rtl/sk_macros.f rtl/sk_meter_profiles.sv \
 	rtl/sk_meter_mem.sv rtl/sk_meter_loop.sv rtl/sk_meter_issue.sv rtl/sk_meter.sv \
 	formal/meter/sk_meter_order.sv formal/meter/sk_meter_fv.sv
 

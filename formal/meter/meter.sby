@@ -35,14 +35,14 @@ codec: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-lanes1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
-cover1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
-lanes2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
-deep2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
-cover2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
-cover_apply1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
-apply1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
-apply2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+lanes1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+cover1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+lanes2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+deep2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+cover2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=0 -G FRAME_BITS=1 -G FINISH_BITS=1 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+cover_apply1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+apply1: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=1 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
+apply2: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL --top sk_meter_fv -G RULES=4 -G LANES=2 -G APPLY=1 -G FRAME_BITS=3 -G FINISH_BITS=5 sk_pkg.sv sk_secded_model.sv sk_ram_macro_1r1w.sv sk_ram_mux.sv sk_ram_1r1w.sv sk_meter_profiles.sv sk_meter_mem.sv sk_meter_loop.sv sk_meter_issue.sv sk_meter.sv sk_meter_order.sv sk_meter_fv.sv
 codec: !sed -e 's/\$onehot(syndrome)/(syndrome != 0 \&\& (syndrome \& (syndrome - 1)) == 0)/' sk_secded_dec.sv > sk_secded_dec_read.sv
 codec68: read_slang -D FORMAL --top sk_secded_fv -G DATA_W=68 sk_pkg.sv sk_secded_enc.sv sk_secded_dec_read.sv sk_secded_fv.sv
 codec69: read_slang -D FORMAL --top sk_secded_fv -G DATA_W=69 sk_pkg.sv sk_secded_enc.sv sk_secded_dec_read.sv sk_secded_fv.sv
@@ -54,6 +54,7 @@ codec: prep -top sk_secded_fv
 ../../rtl/sk_secded_enc.sv
 ../../rtl/sk_secded_dec.sv
 ../../rtl/sk_ram_macro_1r1w.sv
+../../rtl/sk_ram_mux.sv
 ../../rtl/sk_ram_1r1w.sv
 ../../rtl/sk_meter_profiles.sv
 ../../rtl/sk_meter_mem.sv

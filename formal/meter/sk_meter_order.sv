@@ -283,32 +283,33 @@ module sk_meter_order
 
   assign cmd_row = row_of(cmd_r.rule_id);
 
-  // a row is full when its class is 0 or neither finish leads its clock
-  function automatic logic row_full(meter_row_t row, logic [METER_W-1:0] peak,
-                                    logic [METER_W-1:0] commit);
-    return row.rate_class == '0 ||
-        (mod_le(row.peak_finish, peak) && mod_le(row.commit_finish, commit));
-  endfunction
-
-  // Near the sweep's lag threshold a full row is rebased as the sweep will do, and
-  // one with a leading bucket is left unchecked, because the sweep's rewrite then
-  // changes its colors at a time that the ports do not show.
+  // near the sweep's lag threshold a finish value moves to its clock, as the sweep will
+  // move it, which changes no color
   function automatic entry_t rebase(entry_t entry, logic [METER_W-1:0] peak,
                                     logic [METER_W-1:0] commit);
     logic [METER_W-1:0] peak_lag;
     logic [METER_W-1:0] commit_lag;
     peak_lag   = peak - entry.row.peak_finish;
     commit_lag = commit - entry.row.commit_finish;
-    if (entry.row.rate_class != '0 && ((peak_lag > REBASE_LAG && peak_lag < HALF) ||
-                                       (commit_lag > REBASE_LAG && commit_lag < HALF))) begin
-      if (row_full(entry.row, peak, commit)) begin
-        entry.row = FULL_ROW;
-        entry.rebased = 1'b1;
-      end else begin
-        entry.unknown = 1'b1;
-      end
+    if (entry.row.rate_class != '0 && peak_lag > REBASE_LAG && peak_lag < HALF) begin
+      entry.row.peak_finish = peak;
+      entry.rebased = 1'b1;
+    end
+    if (entry.row.rate_class != '0 && commit_lag > REBASE_LAG && commit_lag < HALF) begin
+      entry.row.commit_finish = commit;
+      entry.rebased = 1'b1;
     end
     return entry;
+  endfunction
+
+  // rows that differ only in finish values at or behind their clocks
+  function automatic logic same_colors(meter_row_t a, meter_row_t b, logic [METER_W-1:0] peak,
+                                       logic [METER_W-1:0] commit);
+    return a.rate_class == b.rate_class &&
+        (a.peak_finish == b.peak_finish ||
+         (mod_le(a.peak_finish, peak) && mod_le(b.peak_finish, peak))) &&
+        (a.commit_finish == b.commit_finish ||
+         (mod_le(a.commit_finish, commit) && mod_le(b.commit_finish, commit)));
   endfunction
 
   always_comb begin
@@ -361,14 +362,8 @@ module sk_meter_order
             entry.unknown = 1'b0;
             entry.rebased = 1'b0;
           end else begin
-            read_ok = entry.unknown || o_cmd_rsp.row == row || (entry.rebased && row_full(
-              o_cmd_rsp.row,
-              o_cmd_rsp.row.rate_class <= PROFILES_USED ? peak_clock[o_cmd_rsp.row.rate_class] : '0,
-              o_cmd_rsp.row.rate_class <= PROFILES_USED ?
-                    commit_clock[o_cmd_rsp.row.rate_class] : '0
-            ) && row_full(
-              row, peak, commit
-            ));
+            read_ok = entry.unknown || o_cmd_rsp.row == row ||
+                (entry.rebased && same_colors(o_cmd_rsp.row, row, peak, commit));
           end
         end
         METER_OP_WRITE, METER_OP_RESET: begin
@@ -422,10 +417,12 @@ module sk_meter_order
         expected_color[lane] = update.color;
         key_unknown[lane] = entry.unknown;
         key_faulty[lane] = entry.faulty;
+        // With two lanes a failure that finds both repair entries held leaves the
+        // faulty bank, and the other lane may then take the other writer's older row.
         if (o_rsp[lane].uncorrectable) begin
           key_ok[lane]  = entry.faulty;
           entry.row     = FULL_ROW;
-          entry.unknown = 1'b0;
+          entry.unknown = LANES > 1;
           entry.rebased = 1'b0;
         end else begin
           key_ok[lane] = entry.unknown || (o_rsp[lane].color == update.color &&
