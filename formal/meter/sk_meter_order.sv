@@ -35,6 +35,7 @@ module sk_meter_order
   // scan visits a row only once in RULES cycles.
   localparam logic [METER_W-1:0] REBASE_LAG = METER_W'(METER_REBASE_LAG - (1 << 24));
   localparam logic [METER_W-1:0] HALF = METER_W'(1) << (METER_W - 1);
+  localparam logic [METER_W-1:0] WRAP_LAG = HALF - (METER_W'(1) << (METER_W - 3));
 
   typedef logic [ROW_BITS-1:0] row_index_t;
 
@@ -283,21 +284,29 @@ module sk_meter_order
 
   assign cmd_row = row_of(cmd_r.rule_id);
 
-  // near the sweep's lag threshold a finish value moves to its clock, as the sweep will
-  // move it, which changes no color
+  // Near the sweep's lag threshold a finish value moves to its clock, as the sweep will
+  // move it, which changes no color. Close to half the modulus the row is left
+  // unchecked instead, because a row that the sweep has not reached then reads as
+  // leading.
   function automatic entry_t rebase(entry_t entry, logic [METER_W-1:0] peak,
                                     logic [METER_W-1:0] commit);
     logic [METER_W-1:0] peak_lag;
     logic [METER_W-1:0] commit_lag;
     peak_lag   = peak - entry.row.peak_finish;
     commit_lag = commit - entry.row.commit_finish;
-    if (entry.row.rate_class != '0 && peak_lag > REBASE_LAG && peak_lag < HALF) begin
-      entry.row.peak_finish = peak;
-      entry.rebased = 1'b1;
-    end
-    if (entry.row.rate_class != '0 && commit_lag > REBASE_LAG && commit_lag < HALF) begin
-      entry.row.commit_finish = commit;
-      entry.rebased = 1'b1;
+    if (entry.row.rate_class != '0) begin
+      if (peak_lag > REBASE_LAG && peak_lag < WRAP_LAG) begin
+        entry.row.peak_finish = peak;
+        entry.rebased = 1'b1;
+      end
+      if (commit_lag > REBASE_LAG && commit_lag < WRAP_LAG) begin
+        entry.row.commit_finish = commit;
+        entry.rebased = 1'b1;
+      end
+      if ((peak_lag >= WRAP_LAG && peak_lag < HALF) ||
+          (commit_lag >= WRAP_LAG && commit_lag < HALF)) begin
+        entry.unknown = 1'b1;
+      end
     end
     return entry;
   endfunction
@@ -459,52 +468,52 @@ module sk_meter_order
   end
 
   a_class_after_request :
-  assert property (@(posedge i_clk) !i_rst_n || &class_valid);
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || &class_valid);
 
   a_apply_when_ready :
-  assert property (@(posedge i_clk) !i_rst_n || !i_apply || o_apply_ready);
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || !i_apply || o_apply_ready);
 
   a_one_command :
-  assert property (@(posedge i_clk) !i_rst_n || !(i_cmd.valid && cmd_pending_r));
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || !(i_cmd.valid && cmd_pending_r));
 
   // the meter's own timing
   a_apply_spacing :
-  assert property (@(posedge i_clk) !i_rst_n || !(o_apply_ready && apply_wait_r != '0));
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || !(o_apply_ready && apply_wait_r != '0));
 
   a_done_after_command :
-  assert property (@(posedge i_clk) !i_rst_n || !o_cmd_rsp.done || cmd_pending_r);
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || !o_cmd_rsp.done || cmd_pending_r);
 
   a_command_between_keys :
-  assert property (@(posedge i_clk) !i_rst_n || !o_cmd_rsp.done || key_metered == '0);
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || !o_cmd_rsp.done || key_metered == '0);
 
   a_clocks :
-  assert property (@(posedge i_clk) !i_rst_n || !port_valid_r[CLOCK_DELAY-1] || clocks_match);
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || !port_valid_r[CLOCK_DELAY-1] || clocks_match);
 
   // every update reads the latest state of its row
   a_key_color :
-  assert property (@(posedge i_clk) !i_rst_n || &key_ok);
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || &key_ok);
 
   a_read_row :
-  assert property (@(posedge i_clk) !i_rst_n || read_ok);
+  assert property (@(posedge i_clk) i_rst_n !== 1'b1 || read_ok);
 
 `ifndef FORMAL
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_lane_color :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
         key_metered[lane] && !o_rsp[lane].uncorrectable && !key_unknown[lane] |->
         o_rsp[lane].color == expected_color[lane]);
 
     a_lane_error :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
         key_metered[lane] && o_rsp[lane].uncorrectable |-> key_faulty[lane]);
   end
 
   a_read_latest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       o_cmd_rsp.done && cmd_r.op == METER_OP_READ |-> read_ok);
 
   a_apply_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
       i_apply |=> !o_apply_ready [* APPLY_DELAY - 1]);
 `endif
 
