@@ -1232,25 +1232,26 @@ Yosys's SystemVerilog reader lacks it.
      - Run time alone
    * - ``lanes1``
      - 22
-     - 150 s, and 223 s on a loaded machine
+     - 142 to 154 s, and 223 s on a loaded machine
    * - ``lanes2``
      - 18
-     - 223 to 251 s, and 278 s on a loaded machine
+     - 191 to 251 s, and 278 s on a loaded machine
    * - ``deep2`` (``make formal-long``)
      - 20
-     - 706 to 768 s
+     - 706 to 801 s
    * - ``apply1`` (``make formal-long``)
      - 50
      - 539 to 572 s
    * - ``apply2`` (``make formal-long``)
      - 48
-     - 2,503 s on a loaded machine
+     - 2,503 s on a loaded machine, on the meter before its per-value
+       re-base and its two repair entries (not run since)
    * - ``cover1``, ``cover2``
      - 24
-     - 25 s and 57 s
+     - 25 to 32 s and 31 to 65 s
    * - ``cover_apply1``
      - 50
-     - 117 s
+     - 85 to 124 s
    * - ``codec68``, ``codec69``
      - 1
      - 18 to 22 s and 3 s
@@ -1296,14 +1297,17 @@ lanes that row stays unchecked until a clean write, because a failure that
 finds both repair entries held leaves the faulty bank, and a key in the other
 lane may then take the other writer's older row. A finish value that lags its
 clock by nearly 2^30 is moved to its clock in the shadow, as the sweep will
-move it, and a read may then return either value of that bucket. The shadow
-looks for such values in one row a cycle and in every row that an update
-touches.
+move it, and a read may then return either value of that bucket. A row that
+lags by 2^30 + 2^29 or more is left unchecked until a clean write, because an
+unswept row then soon reads as leading. The shadow looks for such values in
+one row a cycle and in every row that an update touches.
 
 ``formal/meter/sk_meter_bind.sv`` binds the checker into every ``sk_meter``.
 A bench that adds ``formal/meter/sk_meter_order.sv`` and
 ``formal/meter/sk_meter_bind.sv`` after the meter's files runs the checks on
-its own traffic, with the input rules above.
+its own traffic, with the input rules above. The meter unit tests
+``meter_1024`` and ``meter_lanes2_1024`` passed with the two files added (201 s
+and 322 s on a loaded machine), but their file lists do not include them.
 
 Mutation testing
 ----------------
