@@ -7,6 +7,9 @@ TEST_TIMEOUT ?= 900
 # a test may set NAME_TIMEOUT, the wall-clock limit of its run in seconds
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 SIM_COVERAGE ?= 0
+# each run and model build writes its wall-clock and processor seconds to a
+# .time file beside its log, which dv/scripts/cpu_report.py sums up
+run_time = /usr/bin/time -f '%e %U %S' -o $(1)
 
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
 EMPTY :=
@@ -32,7 +35,7 @@ POPPY_FLAGS ?= --error-exit 1 --threads 1 --build-threads $(SIM_THREADS)
 # build.rc tells a design that does not build from a test that fails: poppy
 # writes "refused" as its status when it does not start the run
 define cocotb_run_poppy
-cd $(BUILD)/$(1) && $(cocotb_env) timeout $(call test_timeout,$(1)) \
+cd $(BUILD)/$(1) && $(cocotb_env) $(call run_time,sim.time) timeout $(call test_timeout,$(1)) \
 	  poppy sim $(POPPY_FLAGS) --status sim.status --timescale 1ns/1ps \
 	  -vpi "$$($(COCOTB_CONFIG) --lib-name-path vpi icarus)" \
 	  $(call sim_sources,$($(1)_FILES)) --top $($(1)_TOP) $(call sim_params,$(1)) \
@@ -68,7 +71,7 @@ sim-model-%: $(VENV_STAMP)
 	@echo "build $* on verilator"
 	@printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $($*_TOP) \
 	  > $(BUILD)/models/$*/top.vlt
-	@cd $(BUILD)/models/$* && { timeout $(TEST_TIMEOUT) verilator --cc --exe \
+	@cd $(BUILD)/models/$* && { $(call run_time,verilate.time) timeout $(TEST_TIMEOUT) verilator --cc --exe \
 	  $(VERILATOR_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	  --vpi top.vlt $(abspath $(VERILATOR_PUBLIC)) --prefix Vtop -o Vtop -Mdir obj --timescale 1ns/1ps \
 	  --top-module $($*_TOP) $(call sim_params,$*) \
@@ -76,13 +79,13 @@ sim-model-%: $(VENV_STAMP)
 	  $(call sim_sources,$($*_FILES)) "$$($(COCOTB_CONFIG) --share)/lib/verilator/verilator.cpp" \
 	  > build.log 2>&1; echo $$? > build.rc; }
 	@if [ "$$(cat $(BUILD)/models/$*/build.rc 2> /dev/null)" = 0 ]; then cd $(BUILD)/models/$* && { \
-	  timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory -C obj -f Vtop.mk \
+	  $(call run_time,compile.time) timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory -C obj -f Vtop.mk \
 	  $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(SIM_THREADS)) $(VERILATOR_MAKEFLAGS) \
 	  >> build.log 2>&1; echo $$? > build.rc; }; fi
 
 define cocotb_run_verilator
 cd $(BUILD)/$(1) && cp $(call sim_model_dir,$(1))/build.rc build.rc; \
-	  if [ "$$(cat build.rc)" = 0 ]; then $(cocotb_env) timeout $(call test_timeout,$(1)) \
+	  if [ "$$(cat build.rc)" = 0 ]; then $(cocotb_env) $(call run_time,sim.time) timeout $(call test_timeout,$(1)) \
 	  $(call sim_model_dir,$(1))/obj/Vtop > sim.log 2>&1; echo $$? > sim.rc; \
 	  else echo "model $(call sim_model,$(1)) did not build" > sim.log; echo 1 > sim.rc; fi
 endef
