@@ -29,8 +29,9 @@ cocotb_env = COCOTB_TEST_MODULES=$($(1)_MODULE) \
 	GPI_USERS="$$($(COCOTB_CONFIG) --libpython);$$($(COCOTB_CONFIG) --pygpi-entry-point)"
 
 # poppy exits 0 after a failed cocotb test, so results.xml decides; --error-exit
-# makes a failed assertion or $error show in the exit code
-POPPY_FLAGS ?= --error-exit 1 --threads 1 --build-threads $(SIM_THREADS)
+# makes a failed assertion or $error show in the exit code, and the first one
+# ends the run, so that a failing run, such as a mutant's, stops early
+POPPY_FLAGS ?= --error-exit 1 --stop-after-errors 1 --threads 1 --build-threads $(SIM_THREADS)
 
 # build.rc tells a design that does not build from a test that fails: poppy
 # writes "refused" as its status when it does not start the run
