@@ -326,24 +326,31 @@ class _Builder:
             length = min(length, ADDR_BITS - differ.bit_length())
         return length
 
-    def index_range(self, index, dim, known, bits):
-        """Children of one cut dimension that a rule overlaps, as a range."""
+    def index_ranges(self, rules, dim, known, bits):
+        """Children of one cut dimension that each rule overlaps, as a range per rule."""
         if bits == 0:
-            return 0, 0
-        value, length = self.prefix[index][dim]
-        care = max(0, min(bits, length - known))
-        free = bits - care
+            return [(0, 0)] * len(rules)
         shift = ADDR_BITS - known - bits
-        high = (value >> (shift + free)) & mask_bits(care)
-        return high << free, (high << free) | mask_bits(free)
+        ranges = []
+        for index in rules:
+            value, length = self.prefix[index][dim]
+            care = max(0, min(bits, length - known))
+            free = bits - care
+            low = ((value >> (shift + free)) & ((1 << care) - 1)) << free
+            ranges.append((low, low | ((1 << free) - 1)))
+        return ranges
 
-    def cut_counts(self, rules, known, bits):
+    def cut_ranges(self, rules, known, bits):
+        return zip(
+            self.index_ranges(rules, 0, known[0], bits[0]),
+            self.index_ranges(rules, 1, known[1], bits[1]),
+        )
+
+    def cut_counts(self, rules, known, bits, ranges=None):
         src_bits, dst_bits = bits
         width = 1 << dst_bits
         diff = [[0] * (width + 1) for _ in range((1 << src_bits) + 1)]
-        for index in rules:
-            src_low, src_high = self.index_range(index, 0, known[0], src_bits)
-            dst_low, dst_high = self.index_range(index, 1, known[1], dst_bits)
+        for (src_low, src_high), (dst_low, dst_high) in ranges or self.cut_ranges(rules, known, bits):
             diff[src_low][dst_low] += 1
             diff[src_low][dst_high + 1] -= 1
             diff[src_high + 1][dst_low] -= 1
@@ -372,12 +379,12 @@ class _Builder:
             splits += (2 * size / self.leaf_size - 1) / 3
         return slots / self.slot_budget + splits / self.split_budget + rows / row_budget
 
-    def cut_children(self, rules, known, bits):
+    def cut_children(self, rules, known, bits, ranges=None):
         src_bits, dst_bits = bits
         children = [[] for _ in range(1 << (src_bits + dst_bits))]
-        for index in rules:
-            src_low, src_high = self.index_range(index, 0, known[0], src_bits)
-            dst_low, dst_high = self.index_range(index, 1, known[1], dst_bits)
+        for index, ((src_low, src_high), (dst_low, dst_high)) in zip(
+            rules, ranges or self.cut_ranges(rules, known, bits)
+        ):
             for src_part in range(src_low, src_high + 1):
                 base = src_part << dst_bits
                 for dst_part in range(dst_low, dst_high + 1):
@@ -392,15 +399,19 @@ class _Builder:
         limits = [0 if length is None else min(MAX_CUT_BITS, ADDR_BITS - length) for length in known]
         known = [0 if length is None else length for length in known]
         best = None
+        # the ranges of each dimension depend on its own bit count only
+        src_ranges = [self.index_ranges(rules, 0, known[0], bits) for bits in range(limits[0] + 1)]
+        dst_ranges = [self.index_ranges(rules, 1, known[1], bits) for bits in range(limits[1] + 1)]
         for src_bits in range(limits[0] + 1):
             for dst_bits in range(limits[1] + 1):
                 bits = (src_bits, dst_bits)
                 if not 0 < src_bits + dst_bits <= max_bits:
                     continue
-                counts = self.cut_counts(rules, known, bits)
+                ranges = list(zip(src_ranges[src_bits], dst_ranges[dst_bits]))
+                counts = self.cut_counts(rules, known, bits, ranges)
                 if max(counts) >= len(rules) or sum(counts) > CUT_GROWTH * len(rules):
                     continue
-                children = self.cut_children(rules, known, bits)
+                children = self.cut_children(rules, known, bits, ranges)
                 distinct = {tuple(child) for child in children if child}
                 score = self.estimate([len(child) for child in distinct], len(children), row_budget)
                 if best is None or score < best[0]:
@@ -426,25 +437,23 @@ class _Builder:
 
     def best_threshold(self, intervals, low, high):
         """Threshold in [low, high) that best halves ``intervals``, or None."""
-        lows = sorted(interval[0] for interval in intervals)
-        highs = sorted(interval[1] for interval in intervals)
-        candidates = set()
-        for interval_low, interval_high in intervals:
-            if low <= interval_low - 1 < high:
-                candidates.add(interval_low - 1)
-            if low <= interval_high < high:
-                candidates.add(interval_high)
+        lows = sorted([interval[0] for interval in intervals])
+        highs = sorted([interval[1] for interval in intervals])
+        candidates = {value - 1 for value in lows if low <= value - 1 < high}
+        candidates.update(value for value in highs if low <= value < high)
         count = len(intervals)
+        bisect_right = bisect.bisect_right
+        # the threshold ends each score, so the best one is unique
         best = None
         for threshold in candidates:
-            left = bisect.bisect_right(lows, threshold)
-            right = count - bisect.bisect_right(highs, threshold)
-            score = (max(left, right), left + right, threshold)
-            if best is None or score < best[0]:
-                best = (score, threshold)
-        if best is None or best[0][0] >= count:
+            left = bisect_right(lows, threshold)
+            right = count - bisect_right(highs, threshold)
+            score = (left if left > right else right, left + right, threshold)
+            if best is None or score < best:
+                best = score
+        if best is None or best[0] >= count:
             return None
-        return best[1]
+        return best[2]
 
     def choose_split(self, rules):
         best = None
@@ -520,12 +529,17 @@ class _Builder:
     def split_children(self, rules, position, thresholds):
         edges = (-1,) + tuple(thresholds) + (mask_bits(ADDR_BITS),)
         children = [[] for _ in range(4)]
+        spans = [
+            (children[child], edges[child], edges[child + 1])
+            for child in range(4)
+            if edges[child] < edges[child + 1]
+        ]
+        ranges = self.ranges
         for index in rules:
-            interval_low, interval_high = self.ranges[index][position]
-            for child in range(4):
-                low, high = edges[child], edges[child + 1]
-                if low < high and interval_low <= high and interval_high > low:
-                    children[child].append(index)
+            interval_low, interval_high = ranges[index][position]
+            for child, low, high in spans:
+                if interval_low <= high and interval_high > low:
+                    child.append(index)
         return children
 
     # structure
@@ -627,13 +641,13 @@ class _Builder:
         def replication(index):
             return (len(holders.get(index, ())), self.rank[index])
 
-        # leaves over LEAF_SIZE
-        while True:
-            over = [node for node in leaves if len(live[id(node)]) > self.leaf_size]
-            if not over:
+        # leaves over LEAF_SIZE, the first of the fullest in leaf order first
+        sets = [live[id(node)] for node in leaves]
+        while sets:
+            worst = max(sets, key=len)
+            if len(worst) <= self.leaf_size:
                 break
-            worst = max(over, key=lambda node: len(live[id(node)]))
-            drop(max(live[id(worst)], key=replication))
+            drop(max(worst, key=replication))
 
         # leaf memory
         slots = _Allocator(self.bounds, TARGET_LEAF, self.leaf_size).free
