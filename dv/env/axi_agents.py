@@ -3,11 +3,12 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import Timer
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiMaster, AxiResp
 from pyuvm import uvm_component
 
-from .clocking import cycle_now
+from .failure import port_error, port_errors
+from .sampling import BIT, RST_N, read_int
 
 OKAY = int(AxiResp.OKAY)
 SLVERR = int(AxiResp.SLVERR)
@@ -57,17 +58,22 @@ class ImageBurst:
     discarded: bool = False
 
 
-def reset_faults(dut, prefix, held):
+def reset_faults(bits, cycle, prefix, held):
     """Ready outputs must be low while reset is low, valid outputs from the first reset edge on."""
     faults = []
     for name in ("awready", "wready", "arready"):
-        if getattr(dut, prefix + name).value != 0:
-            faults.append(f"cycle {cycle_now()}: {prefix}{name} high during reset")
+        if bits[BIT[prefix + name]] != "0":
+            faults.append(f"cycle {cycle}: {prefix}{name} high during reset")
     if held:
         for name in ("bvalid", "rvalid"):
-            if getattr(dut, prefix + name).value != 0:
-                faults.append(f"cycle {cycle_now()}: {prefix}{name} high during reset")
+            if bits[BIT[prefix + name]] != "0":
+                faults.append(f"cycle {cycle}: {prefix}{name} high during reset")
     return faults
+
+
+def handshake_bits(prefix, channels):
+    """Indices of the valid and ready bits of each channel in the sampled word."""
+    return [(BIT[f"{prefix}{channel}valid"], BIT[f"{prefix}{channel}ready"]) for channel in channels]
 
 
 def quiet_bus_logs(*names):
@@ -90,6 +96,7 @@ class CsrAgent(uvm_component):
         self.listeners = []
         self.errors = []
         self.in_reset = False
+        self._bits = handshake_bits("s_csr_", ("aw", "w", "ar", "r", "b"))
         self._address = deque()
         self._data = deque()
         self._open = None
@@ -134,46 +141,47 @@ class CsrAgent(uvm_component):
         self._open = None
         self._reads.clear()
 
-    async def run_phase(self):
+    def sample(self, cycle, bits):
+        """One cycle's levels, from the environment's sampler."""
+        if bits[RST_N] != "1":
+            port_errors(self.errors, reset_faults(bits, cycle, "s_csr_", self.in_reset))
+            self.in_reset = True
+            self.reset_seen()
+            return
+        self.in_reset = False
+        (aw_valid, aw_ready), (w_valid, w_ready), (ar_valid, ar_ready), (r_valid, r_ready), (
+            b_valid,
+            b_ready,
+        ) = self._bits
         dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            if dut.rst_n.value != 1:
-                self.errors.extend(reset_faults(dut, "s_csr_", self.in_reset))
-                self.in_reset = True
-                self.reset_seen()
-                continue
-            self.in_reset = False
-            cycle = cycle_now()
-            if dut.s_csr_awvalid.value == 1 and dut.s_csr_awready.value == 1:
-                self._address.append((int(dut.s_csr_awaddr.value), cycle))
-            if dut.s_csr_wvalid.value == 1 and dut.s_csr_wready.value == 1:
-                self._data.append((int(dut.s_csr_wdata.value), int(dut.s_csr_wstrb.value), cycle))
-            if dut.s_csr_arvalid.value == 1 and dut.s_csr_arready.value == 1:
-                self._reads.append(CsrRead(int(dut.s_csr_araddr.value), cycle))
-            if dut.s_csr_rvalid.value == 1 and dut.s_csr_rready.value == 1 and self._reads:
-                record = self._reads.popleft()
-                record.r_cycle = cycle
-                record.data = int(dut.s_csr_rdata.value)
-                record.resp = int(dut.s_csr_rresp.value)
-                self.reads.append(record)
-            if dut.s_csr_bvalid.value != 1:
-                continue
-            resp = int(dut.s_csr_bresp.value)
-            if self._open is None:
-                if not self._address or not self._data:
-                    self.errors.append(f"cycle {cycle}: CSR B with no write outstanding")
-                    continue
-                address, aw_cycle = self._address.popleft()
-                data, strobe, w_cycle = self._data.popleft()
-                self._open = CsrWrite(address, data, strobe, aw_cycle, w_cycle, cycle, resp)
-                self.writes.append(self._open)
-                for listener in self.listeners:
-                    listener(self._open)
-            elif resp != self._open.resp:
-                self.errors.append(f"cycle {cycle}: CSR BRESP changed while BVALID held")
-            if dut.s_csr_bready.value == 1:
-                self._open = None
+        if bits[aw_valid] == "1" and bits[aw_ready] == "1":
+            self._address.append((read_int(dut.s_csr_awaddr), cycle))
+        if bits[w_valid] == "1" and bits[w_ready] == "1":
+            self._data.append((read_int(dut.s_csr_wdata), read_int(dut.s_csr_wstrb), cycle))
+        if bits[ar_valid] == "1" and bits[ar_ready] == "1":
+            self._reads.append(CsrRead(read_int(dut.s_csr_araddr), cycle))
+        if bits[r_valid] == "1" and bits[r_ready] == "1" and self._reads:
+            record = self._reads.popleft()
+            record.r_cycle = cycle
+            record.data = read_int(dut.s_csr_rdata)
+            record.resp = read_int(dut.s_csr_rresp)
+            self.reads.append(record)
+        if bits[b_valid] != "1":
+            return
+        resp = read_int(dut.s_csr_bresp)
+        if self._open is None:
+            if not self._address or not self._data:
+                port_error(self.errors, f"cycle {cycle}: CSR B with no write outstanding")
+            address, aw_cycle = self._address.popleft()
+            data, strobe, w_cycle = self._data.popleft()
+            self._open = CsrWrite(address, data, strobe, aw_cycle, w_cycle, cycle, resp)
+            self.writes.append(self._open)
+            for listener in self.listeners:
+                listener(self._open)
+        elif resp != self._open.resp:
+            port_error(self.errors, f"cycle {cycle}: CSR BRESP changed while BVALID held")
+        if bits[b_ready] == "1":
+            self._open = None
 
 
 class ImageAgent(uvm_component):
@@ -191,6 +199,7 @@ class ImageAgent(uvm_component):
         self.listeners = []
         self.errors = []
         self.in_reset = False
+        self._bits = handshake_bits("s_img_", ("aw", "w", "b"))
         self._data = deque()
         self._open = []
         self._aw_wait = 0
@@ -212,55 +221,55 @@ class ImageAgent(uvm_component):
         self._open = []
         self._aw_wait = 0
 
-    async def run_phase(self):
+    def sample(self, cycle, bits):
+        """One cycle's levels, from the environment's sampler."""
+        if bits[RST_N] != "1":
+            port_errors(self.errors, reset_faults(bits, cycle, "s_img_", self.in_reset))
+            self.in_reset = True
+            self.reset_seen()
+            return
+        self.in_reset = False
+        (aw_valid, aw_ready), (w_valid, w_ready), (b_valid, b_ready) = self._bits
         dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            cycle = cycle_now()
-            if dut.rst_n.value != 1:
-                self.errors.extend(reset_faults(dut, "s_img_", self.in_reset))
-                self.in_reset = True
-                self.reset_seen()
-                continue
-            self.in_reset = False
-            if dut.s_img_awvalid.value == 1:
-                if dut.s_img_awready.value == 1:
-                    burst = ImageBurst(
-                        int(dut.s_img_awid.value),
-                        int(dut.s_img_awaddr.value),
-                        int(dut.s_img_awlen.value) + 1,
-                        int(dut.s_img_awsize.value),
-                        int(dut.s_img_awburst.value),
-                        cycle,
-                        self._aw_wait,
-                    )
-                    self.bursts.append(burst)
-                    self._open.append(burst)
-                    self._aw_wait = 0
-                else:
-                    self._aw_wait += 1
-            if dut.s_img_wvalid.value == 1 and dut.s_img_wready.value == 1:
-                self._data.append((cycle, int(dut.s_img_wstrb.value)))
+        if bits[aw_valid] == "1":
+            if bits[aw_ready] == "1":
+                burst = ImageBurst(
+                    read_int(dut.s_img_awid),
+                    read_int(dut.s_img_awaddr),
+                    read_int(dut.s_img_awlen) + 1,
+                    read_int(dut.s_img_awsize),
+                    read_int(dut.s_img_awburst),
+                    cycle,
+                    self._aw_wait,
+                )
+                self.bursts.append(burst)
+                self._open.append(burst)
+                self._aw_wait = 0
+            else:
+                self._aw_wait += 1
+        if bits[w_valid] == "1" and bits[w_ready] == "1":
+            self._data.append((cycle, read_int(dut.s_img_wstrb)))
+        if self._data:
             for burst in self._open:
                 while self._data and len(burst.w_cycles) < burst.length:
                     beat_cycle, strobe = self._data.popleft()
                     burst.w_cycles.append(beat_cycle)
                     burst.strobes.append(strobe)
-            if dut.s_img_bvalid.value == 1 and dut.s_img_bready.value == 1:
-                awid = int(dut.s_img_bid.value)
-                for burst in self._open:
-                    if burst.awid == awid:
-                        break
-                else:
-                    self.errors.append(f"cycle {cycle}: image B for ID {awid} with no burst open")
-                    continue
-                burst.b_cycle = cycle
-                burst.resp = int(dut.s_img_bresp.value)
-                self._open.remove(burst)
-                for listener in self.listeners:
-                    listener(burst)
-                if len(burst.w_cycles) < burst.length:
-                    self.errors.append(
-                        f"cycle {cycle}: image B before the last beat of the burst at "
-                        f"{burst.address:#012x}"
-                    )
+        if bits[b_valid] == "1" and bits[b_ready] == "1":
+            awid = read_int(dut.s_img_bid)
+            for burst in self._open:
+                if burst.awid == awid:
+                    break
+            else:
+                port_error(self.errors, f"cycle {cycle}: image B for ID {awid} with no burst open")
+            burst.b_cycle = cycle
+            burst.resp = read_int(dut.s_img_bresp)
+            self._open.remove(burst)
+            for listener in self.listeners:
+                listener(burst)
+            if len(burst.w_cycles) < burst.length:
+                port_error(
+                    self.errors,
+                    f"cycle {cycle}: image B before the last beat of the burst at "
+                    f"{burst.address:#012x}",
+                )

@@ -15,7 +15,8 @@ from pyuvm import (
 )
 
 from . import coverage
-from .clocking import cycle_now
+from .failure import port_error
+from .sampling import KEY_TREADY, KEY_TVALID, RST_N, is_high, read_int
 
 
 KEY_BITS = 384
@@ -108,20 +109,26 @@ class KeyDriver(uvm_driver):
 
     async def run_phase(self):
         dut = self.dut
-        dut.key_tvalid.value = 0
+        valid = dut.key_tvalid
+        tdata = dut.key_tdata
+        tkeep = dut.key_tkeep
+        ready = dut.key_tready
+        rst_n = dut.rst_n
+        edge = RisingEdge(dut.clk)
+        valid.value = 0
         while True:
             item = await self.seq_item_port.get_next_item()
             while self.rate < 1.0 and self.rng.random() >= self.rate:
-                dut.key_tvalid.value = 0
-                await RisingEdge(dut.clk)
-            dut.key_tdata.value = item.tdata
-            dut.key_tkeep.value = self.keep if item.tkeep is None else item.tkeep
-            dut.key_tvalid.value = 1
+                valid.value = 0
+                await edge
+            tdata.value = item.tdata
+            tkeep.value = self.keep if item.tkeep is None else item.tkeep
+            valid.value = 1
             while True:
-                await RisingEdge(dut.clk)
-                if dut.key_tready.value == 1 and dut.rst_n.value == 1:
+                await edge
+                if is_high(ready) and is_high(rst_n):
                     break
-            dut.key_tvalid.value = 0
+            valid.value = 0
             self.seq_item_port.item_done()
 
 
@@ -133,6 +140,8 @@ class KeyMonitor(uvm_monitor):
     def build_phase(self):
         self.dut = cocotb.top
         self.ap = uvm_analysis_port("ap", self)
+        self.tdata = self.dut.key_tdata
+        self.tkeep = self.dut.key_tkeep
         self.lanes = lane_count(self.dut)
         self.decode = None
         self.accepted = 0
@@ -150,29 +159,27 @@ class KeyMonitor(uvm_monitor):
             self.block_count = 0
         self.block_count += accepted
 
-    async def run_phase(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            cycle = cycle_now()
-            if dut.rst_n.value != 1:
-                if dut.key_tready.value != 0:
-                    self.errors.append(f"cycle {cycle}: key port ready during reset")
-                self.count_block(cycle, 0)
-                continue
-            if dut.key_tvalid.value != 1 or dut.key_tready.value != 1:
-                self.count_block(cycle, 0)
-                continue
-            self.count_block(cycle, 1)
-            if len(self.recent) == ADMISSION_LIMIT and cycle - self.recent[0] < ADMISSION_WINDOW:
-                self.errors.append(
-                    f"cycle {cycle}: more than {ADMISSION_LIMIT} keys accepted in "
-                    f"{ADMISSION_WINDOW} cycles"
-                )
-            self.recent.append(cycle)
-            self.cycles.append(cycle)
-            self.accepted += 1
-            self.ap.write(self.beat(cycle, int(dut.key_tdata.value), int(dut.key_tkeep.value)))
+    def sample(self, cycle, bits):
+        """One cycle's levels, from the environment's sampler."""
+        if bits[RST_N] != "1":
+            if bits[KEY_TREADY] != "0":
+                port_error(self.errors, f"cycle {cycle}: key port ready during reset")
+            self.count_block(cycle, 0)
+            return
+        if bits[KEY_TVALID] != "1" or bits[KEY_TREADY] != "1":
+            self.count_block(cycle, 0)
+            return
+        self.count_block(cycle, 1)
+        if len(self.recent) == ADMISSION_LIMIT and cycle - self.recent[0] < ADMISSION_WINDOW:
+            port_error(
+                self.errors,
+                f"cycle {cycle}: more than {ADMISSION_LIMIT} keys accepted in "
+                f"{ADMISSION_WINDOW} cycles",
+            )
+        self.recent.append(cycle)
+        self.cycles.append(cycle)
+        self.accepted += 1
+        self.ap.write(self.beat(cycle, read_int(self.tdata), read_int(self.tkeep)))
 
     def beat(self, cycle, tdata, tkeep):
         lanes = []

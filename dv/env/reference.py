@@ -28,6 +28,7 @@ from skmodel.refmodel import LATENCY, ModelError, RefModel
 from . import coverage
 from .axi_agents import DECERR, OKAY, SLVERR
 from .clocking import cycle_now
+from .failure import port_error
 from .key_agent import LANE_MALFORMED
 
 REGION_FREE = 0
@@ -145,7 +146,7 @@ class Reference:
         self.injection = None
 
     def error(self, text):
-        self.errors.append(text)
+        port_error(self.errors, text)
 
     # key and result words
 

@@ -3,11 +3,11 @@ import random
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import RisingEdge
 from pyuvm import uvm_agent, uvm_analysis_port, uvm_component, uvm_monitor
 
 from . import coverage
-from .clocking import cycle_now
+from .failure import port_error
+from .sampling import RES_TREADY, RES_TVALID, RST_N, read_int
 
 
 @dataclass
@@ -23,13 +23,19 @@ class ReadyDriver(uvm_component):
 
     def build_phase(self):
         self.dut = cocotb.top
+        self.ready = self.dut.res_tready
+        self.level = None
         self.pattern = always_ready
 
-    async def run_phase(self):
-        dut = self.dut
-        while True:
-            dut.res_tready.value = 1 if self.pattern(cycle_now() + 1) else 0
-            await RisingEdge(dut.clk)
+    def drive(self, cycle, bits=None):
+        """Sets the ready level of the cycle after ``cycle``, from the levels
+        ``bits`` sampled in ``cycle`` (None before the first edge)."""
+        level = 1 if self.pattern(cycle + 1) else 0
+        # a write that changes nothing is left out, because each write costs
+        # the simulator a callback
+        if level != self.level or bits is None or bits[RES_TREADY] != "01"[level]:
+            self.ready.value = level
+            self.level = level
 
 
 def always_ready(cycle):
@@ -49,49 +55,48 @@ class ResultMonitor(uvm_monitor):
     def build_phase(self):
         self.dut = cocotb.top
         self.ap = uvm_analysis_port("ap", self)
+        self.tdata = self.dut.res_tdata
+        self.tuser = self.dut.res_tuser
+        self.tkeep = self.dut.res_tkeep
+        self.held = None
         self.stalls = []
         self.stall_run = 0
         self.in_reset = False
         self.received = 0
         self.errors = []
 
-    async def run_phase(self):
-        dut = self.dut
-        held = None
-        while True:
-            await RisingEdge(dut.clk)
-            cycle = cycle_now()
-            valid = dut.res_tvalid.value == 1
-            ready = dut.res_tready.value == 1
-            if not ready:
-                self.stalls.append(cycle)
-                self.stall_run += 1
-            elif self.stall_run:
-                coverage.sample_result_stall(self.stall_run)
-                self.stall_run = 0
-            if dut.rst_n.value != 1:
-                held = None
-                if valid and self.in_reset:
-                    self.errors.append(f"cycle {cycle}: result valid during reset")
-                self.in_reset = True
-                continue
-            self.in_reset = False
-            beat = None
-            if valid:
-                beat = (int(dut.res_tdata.value), int(dut.res_tuser.value), int(dut.res_tkeep.value))
-            if held is not None and beat != held:
-                self.errors.append(
-                    f"cycle {cycle}: result withdrawn or changed before its handshake"
-                )
-            if not valid:
-                held = None
-                continue
-            if not ready:
-                held = beat
-                continue
-            held = None
-            self.received += 1
-            self.ap.write(ResultBeat(cycle, *beat))
+    def sample(self, cycle, bits):
+        """One cycle's levels, from the environment's sampler."""
+        valid = bits[RES_TVALID] == "1"
+        ready = bits[RES_TREADY] == "1"
+        if not ready:
+            self.stalls.append(cycle)
+            self.stall_run += 1
+        elif self.stall_run:
+            coverage.sample_result_stall(self.stall_run)
+            self.stall_run = 0
+        if bits[RST_N] != "1":
+            self.held = None
+            if valid and self.in_reset:
+                port_error(self.errors, f"cycle {cycle}: result valid during reset")
+            self.in_reset = True
+            return
+        self.in_reset = False
+        held = self.held
+        beat = None
+        if valid:
+            beat = (read_int(self.tdata), read_int(self.tuser), read_int(self.tkeep))
+        if held is not None and beat != held:
+            port_error(self.errors, f"cycle {cycle}: result withdrawn or changed before its handshake")
+        if not valid:
+            self.held = None
+            return
+        if not ready:
+            self.held = beat
+            return
+        self.held = None
+        self.received += 1
+        self.ap.write(ResultBeat(cycle, *beat))
 
     def stalled(self, first, last):
         """True if the result port was not ready in some cycle of [first, last]."""

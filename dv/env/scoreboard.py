@@ -5,6 +5,7 @@ from pyuvm import uvm_component, uvm_subscriber
 from skmodel.meter import COLOR_NAMES as COLORS
 
 from . import coverage
+from .failure import scoreboard_error
 from .result_agent import ResultBeat
 
 RESULT_BITS = 64
@@ -149,9 +150,8 @@ class Scoreboard(uvm_component):
                 self.kinds[COLORS[expected["color"]]] += 1
 
     def error(self, text):
-        self.errors.append(text)
-        if len(self.errors) <= 20:
-            self.logger.error(text)
+        self.logger.error(text)
+        scoreboard_error(self.errors, text)
 
     def flush(self):
         dropped = len(self.pending)

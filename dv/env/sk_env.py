@@ -1,8 +1,10 @@
 from pyuvm import uvm_env
 
 from .axi_agents import CsrAgent, ImageAgent
+from .clocking import cycle_now
 from .key_agent import KeyAgent
 from .result_agent import ResultAgent
+from .sampling import sample_every_cycle
 from .scoreboard import Scoreboard
 from .watchdog import Watchdog
 
@@ -21,6 +23,20 @@ class SkEnv(uvm_env):
         self.results.monitor.ap.connect(self.scoreboard.result_export)
         self.watchdog.scoreboard = self.scoreboard
         self.scoreboard.stalled = self.results.monitor.stalled
+
+    async def run_phase(self):
+        # the monitors and the ready driver share one wake-up per cycle
+        ready = self.results.ready
+        ready.drive(cycle_now())
+        await sample_every_cycle(
+            [
+                self.keys.monitor.sample,
+                ready.drive,
+                self.results.monitor.sample,
+                self.csr.sample,
+                self.image.sample,
+            ]
+        )
 
     def set_reference(self, reference, latency):
         self.scoreboard.reference = reference

@@ -111,6 +111,35 @@ module sk_tb_top #(
 
   logic irq;
 
+  // every level that the testbench samples in each cycle, read as one word
+  logic [22:0] tb_sample;
+
+  assign tb_sample = {
+    rst_n,
+    key_tvalid,
+    key_tready,
+    res_tvalid,
+    res_tready,
+    s_csr_awvalid,
+    s_csr_awready,
+    s_csr_wvalid,
+    s_csr_wready,
+    s_csr_arvalid,
+    s_csr_arready,
+    s_csr_rvalid,
+    s_csr_rready,
+    s_csr_bvalid,
+    s_csr_bready,
+    s_img_awvalid,
+    s_img_awready,
+    s_img_wvalid,
+    s_img_wready,
+    s_img_arready,
+    s_img_rvalid,
+    s_img_bvalid,
+    s_img_bready
+  };
+
   sk_acl_top #(
       .PROFILES    (PROFILES),
       .TREES       (TREES),

@@ -210,6 +210,8 @@ class NextHopCheck:
                 f"reserved {reserved:#x}, longest prefix gives route_hit {wanted[0]} "
                 f"next_hop {wanted[1]:#06x}"
             )
+            # the first mismatch ends the test with the message verify would give
+            assert not self.errors, f"{len(self.errors)} next hops disagree, first: {self.errors[0]}"
         self.counts[(key.profile, family, "hit" if hop is not None else "miss")] += 1
 
     def verify(self, wanted):
