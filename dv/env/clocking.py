@@ -17,8 +17,9 @@ def start_clock(dut):
 
 
 async def wait_cycles(dut, count):
+    edge = RisingEdge(dut.clk)
     for _ in range(count):
-        await RisingEdge(dut.clk)
+        await edge
 
 
 async def apply_reset(dut, cycles=8):

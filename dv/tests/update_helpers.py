@@ -224,6 +224,8 @@ from cocotb.triggers import RisingEdge  # noqa: E402
 from skmodel.geometry import MEMORY_ID_ACTION  # noqa: E402
 from skmodel.walker import walk  # noqa: E402
 
+from env.sampling import is_high, read_bits  # noqa: E402
+
 MEM_ID_BITS = 7
 MNT_ROW_BITS = 16
 INJ_POS_BITS = 10
@@ -304,16 +306,22 @@ class NetworkMonitor:
     async def run(self):
         dut = self.dut
         top = dut.u_dut
+        rst_n = dut.rst_n
+        mnt_cmd = top.mnt_cmd
+        scrub_cmd = top.scrub_cmd
+        scrub_ready = top.scrub_ready
+        inj_taken = top.inj_taken
+        edge = RisingEdge(dut.clk)
         while self.running:
-            await RisingEdge(dut.clk)
-            if dut.rst_n.value != 1:
+            await edge
+            if not is_high(rst_n):
                 continue
             cycle = cycle_now()
-            command = decode_command(cycle, str(top.mnt_cmd.value))
+            command = decode_command(cycle, read_bits(mnt_cmd))
             if command is not None:
                 self.commands.append(command)
             for memory, handle in self.handles.items():
-                text = str(handle.value)
+                text = read_bits(handle)
                 if "1" in text:
                     self.status.append(
                         MntStatus(
@@ -321,12 +329,12 @@ class NetworkMonitor:
                             text[3] == "1",
                         )
                     )
-            scrub = str(top.scrub_cmd.value)
-            if scrub[0] == "1" and str(top.scrub_ready.value) == "1":
+            scrub = read_bits(scrub_cmd)
+            if scrub[0] == "1" and is_high(scrub_ready):
                 self.scrub_handshakes.append(
                     (cycle, bits(scrub, 1, MEM_ID_BITS), bits(scrub, 1 + MEM_ID_BITS, MNT_ROW_BITS))
                 )
-            if str(top.inj_taken.value) == "1":
+            if is_high(inj_taken):
                 self.inj_taken.append(cycle)
 
     def images(self, memory, first=0, last=None):
