@@ -11,7 +11,8 @@ def cycle_now():
 
 
 def start_clock(dut):
-    clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+    # the simulator toggles the clock itself, so no task wakes at each edge
+    clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi")
     clock.start(start_high=False)
     return clock
 
