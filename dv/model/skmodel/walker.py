@@ -7,6 +7,7 @@ it is independent of how the builder laid the tree out.
 from __future__ import annotations
 
 from dataclasses import dataclass, field
+from functools import lru_cache
 
 from .fields import (
     ACTION_WORDS_PER_ROW,
@@ -28,6 +29,12 @@ from .geometry import MEMORY_ID_ACTION, MEMORY_ID_LEAF0, memory_id
 
 INDEX_BITS = 8
 MAX_FIELD_BITS = 8
+
+# every key of a tree reads the same few rows, so each word is decoded once
+DECODE_CACHE = 1 << 16
+_cut_word = lru_cache(maxsize=DECODE_CACHE)(CutWord.from_int)
+_split_node = lru_cache(maxsize=DECODE_CACHE)(SplitNode.from_int)
+_leaf_slot = lru_cache(maxsize=DECODE_CACHE)(LeafSlot.from_int)
 
 
 class MissingRow(KeyError):
@@ -135,7 +142,7 @@ def walk_rows(memory, descriptor, key, geometry, pipeline=0, strict=True):
             row = (pointer.address + cut_index(params, key)) % geometry.depth(target)
             result.reads.append((memory_id(pipeline, target), row))
             result.levels.append(level)
-            word = CutWord.from_int(read(target, row))
+            word = _cut_word(read(target, row))
             pointer = word.pointer
             params = word.params
             continue
@@ -145,7 +152,7 @@ def walk_rows(memory, descriptor, key, geometry, pipeline=0, strict=True):
             row = pointer.address % geometry.depth(target)
             result.reads.append((memory_id(pipeline, target), row))
             result.levels.append(level)
-            node = SplitNode.from_int(read(target, row))
+            node = _split_node(read(target, row))
             pointer = node.children[split_child(node, key)]
             continue
 
@@ -159,7 +166,7 @@ def walk_rows(memory, descriptor, key, geometry, pipeline=0, strict=True):
                 (memory_id(pipeline, MEMORY_ID_LEAF0 + column), slot // geometry.leaf_size)
             )
             result.levels.append(level)
-            entry = LeafSlot.from_int(read(TARGET_LEAF, slot))
+            entry = _leaf_slot(read(TARGET_LEAF, slot))
             if not entry.valid or not entry.rule.matches(key):
                 continue
             if best is None or entry.rule.rank < best[1].rule.rank:
