@@ -11,14 +11,16 @@ def cycle_now():
 
 
 def start_clock(dut):
-    clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+    # the simulator toggles the clock itself, so no task wakes at each edge
+    clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi")
     clock.start(start_high=False)
     return clock
 
 
 async def wait_cycles(dut, count):
+    edge = RisingEdge(dut.clk)
     for _ in range(count):
-        await RisingEdge(dut.clk)
+        await edge
 
 
 async def apply_reset(dut, cycles=8):
