@@ -24,8 +24,11 @@ COVERAGE_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k
 	$(foreach t,$(COVERAGE_TESTS),$(if $($(t)_COVERAGE_PARAMS),$(t)_PARAMS='$($(t)_COVERAGE_PARAMS)'))
 
 # A test with NAME_COVERAGE_PARAMS runs with those parameters in the coverage run
-# only, on the model of other tests, so that three top-level models are built: two
-# pipelines, four pipelines of 4-slot leaves, and two pipelines with two lanes.
+# only, on the model of other tests, so that five top-level models are built: two
+# pipelines, four pipelines of 4-slot leaves, two pipelines with two lanes, and the
+# meter tests' one pipeline with one lane and with two. The two-lane tests stay on
+# two pipelines, because top_lanes_commit_point keeps its route tables in the
+# second pipeline and runs there at its own parameters.
 # Every test below passed there. By the per-test coverage data of 2026-12-21 the
 # tests left in reach every point that the one-lane tests below reached on their
 # own models. The two-lane tests below were measured on the shared model only.
