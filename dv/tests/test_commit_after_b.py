@@ -20,6 +20,8 @@ RULE_SETS = ("acl-small-631", "fw-small-632", "acl-small-633", "acl-small-634")
 # target of the last burst of each round: one memory, or leaf slots over several columns
 LAST_KINDS = ("action", "split", "leaf", "leaf")
 B_LIMIT = 20_000
+# keys fill the pipeline before each last burst
+SETTLE = 100
 
 
 @pyuvm.test()
@@ -40,8 +42,7 @@ class CommitAfterB(SkBaseTest):
         keys = []
         for index, pairs in enumerate(sets):
             keys += rulegen.hit_keys(pairs, 120, f"{self.seed}/{index}", PROFILE)
-        traffic = self.start_traffic(Pool(self.rng, keys).draw)
-        await wait_cycles(self.dut, 100)
+        pool = Pool(self.rng, keys)
 
         points = []
         for index, (pairs, kind) in enumerate(zip(sets, LAST_KINDS)):
@@ -51,10 +52,15 @@ class CommitAfterB(SkBaseTest):
             )
             writes = image.writes()
             last = writes.pop(longest_burst(writes, kind))
+
+            # the other bursts land while no key runs, so that only the last one
+            # and the commit meet the full admitted load
             responses = await write_bursts(self.env, writes, outstanding=2)
             assert all(resp == OKAY for resp in responses), f"round {index}: {responses}"
             self.reference.image_written(image)
             await control.arm(PROFILE, 0, image.descriptor)
+            traffic = self.start_traffic(pool.draw)
+            await wait_cycles(self.dut, SETTLE)
 
             count = len(self.env.image.bursts)
             writer = cocotb.start_soon(self.env.image.write(*last))
@@ -79,8 +85,8 @@ class CommitAfterB(SkBaseTest):
                 )
             points.append(record.b_cycle)
             await wait_cycles(self.dut, 2 * LATENCY)
+            await traffic.stop()
 
-        await traffic.stop()
         await self.drain()
         check_every_latency(self.env.scoreboard)
         assert await control.counter(regs.COUNT_COMMIT_REFUSALS) == 0

@@ -74,8 +74,7 @@ class CommitBeforeB(SkBaseTest):
         keys = []
         for index, pairs in enumerate(sets):
             keys += rulegen.hit_keys(pairs, 120, f"{self.seed}/{index}", PROFILE)
-        traffic = self.start_traffic(Pool(self.rng, keys).draw)
-        await wait_cycles(self.dut, SETTLE)
+        pool = Pool(self.rng, keys)
 
         points = []
         for index, (pairs, kind) in enumerate(zip(sets, RACE_KINDS)):
@@ -85,14 +84,18 @@ class CommitBeforeB(SkBaseTest):
             )
             writes = image.writes()
             race = writes.pop(longest_burst(writes, kind))
+
+            # the other bursts land while no key runs, and the race meets the full load
             responses = await write_bursts(self.env, writes, outstanding=2)
             assert all(resp == OKAY for resp in responses), f"round {index}: {responses}"
             self.reference.image_written(image)
             await control.arm(PROFILE, 0, image.descriptor)
+            traffic = self.start_traffic(pool.draw)
+            await wait_cycles(self.dut, SETTLE)
             points.append(await self.race(index, kind, region, *race))
             await wait_cycles(self.dut, 2 * LATENCY)
+            await traffic.stop()
 
-        await traffic.stop()
         await self.drain()
         check_every_latency(self.env.scoreboard)
         for point in points:
