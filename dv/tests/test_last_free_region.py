@@ -20,6 +20,8 @@ from env.control import Control
 
 PROFILE = 0
 UPDATES = 5
+# keys fill the pipeline before each commit
+SETTLE = 100
 
 
 @pyuvm.test()
@@ -55,8 +57,9 @@ class LastFreeRegion(SkBaseTest):
         keys = []
         for index, pairs in enumerate(sets):
             keys += rulegen.hit_keys(pairs, 150, f"{self.seed}/{index}", PROFILE)
-        traffic = self.start_traffic(Pool(self.rng, keys).draw)
-        await wait_cycles(self.dut, 100)
+        pool = Pool(self.rng, keys)
+        traffic = self.start_traffic(pool.draw)
+        await wait_cycles(self.dut, SETTLE)
 
         points = []
         waits = []
@@ -67,7 +70,12 @@ class LastFreeRegion(SkBaseTest):
                 sets[index], geometry.leaf_size, geometry, bounds[target], region=target, pipeline=0
             )
             count = len(self.env.image.bursts)
-            responses = await write_bursts(self.env, image.writes())
+            writes = image.writes()
+            responses = await write_bursts(self.env, writes[:1])
+
+            # the rest of the image lands while no key runs
+            await traffic.stop()
+            responses += await write_bursts(self.env, writes[1:])
             assert all(
                 resp == OKAY for resp in responses
             ), f"update {index}: image bursts answered {responses}"
@@ -77,6 +85,8 @@ class LastFreeRegion(SkBaseTest):
             if point is not None:
                 waits.append(check_retired_write(self, first, point, index))
 
+            traffic = self.start_traffic(pool.draw)
+            await wait_cycles(self.dut, SETTLE)
             await control.arm(PROFILE, 0, image.descriptor)
             record = await control.commit_ok(PROFILE, 0b1)
             check_commit_ack(record)

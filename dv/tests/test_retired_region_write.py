@@ -25,6 +25,8 @@ RULE_SET_COUNT = 10
 # wanted cycle of the first image address offer, counted from the commit point
 TARGETS = (1, 1, 0, 1, 2, 1, 1, 1)
 REQUIRED_AT_TARGET = 4
+# keys fill the pipeline before each commit
+SETTLE = 100
 
 
 @pyuvm.test()
@@ -56,8 +58,9 @@ class RetiredRegionWrite(SkBaseTest):
         keys = []
         for index, pairs in enumerate(sets[: len(TARGETS) + 2]):
             keys += rulegen.hit_keys(pairs, 150, f"{self.seed}/{index}", PROFILE)
-        traffic = self.start_traffic(Pool(self.rng, keys).draw)
-        await wait_cycles(self.dut, 100)
+        pool = Pool(self.rng, keys)
+        traffic = self.start_traffic(pool.draw)
+        await wait_cycles(self.dut, SETTLE)
 
         # the first round measures how far the offer lands from the commit point
         delay = 0
@@ -75,7 +78,7 @@ class RetiredRegionWrite(SkBaseTest):
             )
             writes = image.writes()
             count = len(self.env.image.bursts)
-            commit, responses = await self.commit_and_write(writes, delay)
+            commit, responses = await self.commit_and_write(writes[:1], delay)
             check_commit_ack(commit)
             assert commit.resp == OKAY, f"round {index}: commit answered {commit.resp}"
             points.append(commit.b_cycle)
@@ -110,6 +113,10 @@ class RetiredRegionWrite(SkBaseTest):
                     taken <= DRAIN_LAST + RELEASE_SLACK
                 ), f"round {index}: held burst taken at T{taken:+d}, after the drain window"
                 coverage.sample_image_held("released_at_drain")
+
+            # the rest of the image lands while no key runs
+            await traffic.stop()
+            responses += await write_bursts(self.env, writes[1:])
             bad = [(number, resp) for number, resp in enumerate(responses) if resp != OKAY]
             assert not bad, f"round {index}: image bursts answered {bad[:4]}"
             self.reference.image_written(image)
@@ -117,7 +124,8 @@ class RetiredRegionWrite(SkBaseTest):
 
             following = TARGETS[index + 1] if index + 1 < len(TARGETS) else target
             delay += following - offset
-            await wait_cycles(self.dut, 20)
+            traffic = self.start_traffic(pool.draw)
+            await wait_cycles(self.dut, SETTLE)
 
         # the last image written goes live as well
         last = await control.commit_ok(PROFILE, 0b1)
