@@ -19,7 +19,8 @@ NEW_SETS = ("fw-small-663", "acl-small-664")
 BIT = 7
 SECOND_BIT = 200
 OUTSTANDING = 4
-AFTER_COMMIT = 2_500
+# most keys after the commit read a marked row
+AFTER_COMMIT = 600
 
 
 def hottest(counts, accept):
@@ -147,12 +148,14 @@ class InjectTraffic(SkBaseTest):
             ]
             assert others_to_memory, "no image row to another memory while the injection was armed"
 
-        # the rest of both trees, then the commit
+        # the rest of both trees while no key runs, then the commit
+        await traffic.stop()
         for image in images:
             rest = [item for item in image.memory if (image.pipeline, item) not in written]
             await write_rows(self.env, image, rest)
             self.reference.image_written(image)
             await control.arm(PROFILE, image.pipeline, image.descriptor)
+        traffic = self.start_traffic(pool.draw)
         record = await control.commit_ok(PROFILE, 0b11)
         self.reference.model.mark_uncorrectable(double[0], double[1], record.b_cycle)
         marked_rows = {single, double}
