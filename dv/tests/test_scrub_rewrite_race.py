@@ -30,7 +30,8 @@ FIRST_ROWS = 6
 STREAM_ROWS = 48
 BURST_ROWS = 4
 FIND_LIMIT = 20_000
-AFTER_COMMIT = 2_500
+# every key after the commit reads the raced row
+AFTER_COMMIT = 300
 
 
 @pyuvm.test()
@@ -81,7 +82,6 @@ class ScrubRewriteRace(SkBaseTest):
         )
         assert len(pool.keys) > 100, "too few live keys win a tree rule"
         monitor = NetworkMonitor(self.dut, [MEMORY_ID_ACTION]).start()
-        traffic = self.start_traffic(pool.draw)
 
         # every row but the raced one, then a zero row with one flipped bit in its place
         await control.write(regs.SCRUB_CONTROL, 0)
@@ -94,7 +94,8 @@ class ScrubRewriteRace(SkBaseTest):
         assert resp == OKAY, f"zero row at {address:#012x} answered {resp}"
         assert not await control.read(regs.INJECT) >> 31, "injection still armed"
 
-        # the image rows of the action memory stream again while the scrubber runs
+        # the image rows of the action memory stream again under keys while the scrubber runs
+        traffic = self.start_traffic(pool.draw)
         stream_rows = [
             candidate for candidate in range(first, first + STREAM_ROWS) if candidate != row
         ]
