@@ -26,7 +26,7 @@ NEW_SET = "fw-small-682"
 IMAGES_IN_FLIGHT = 2
 SCRUBS_IN_FLIGHT = 4
 BUSY_LIMIT = 5_000
-AFTER_COMMIT = 1_500
+AFTER_COMMIT = 200
 
 
 def memory_of(item, leaf_size):
