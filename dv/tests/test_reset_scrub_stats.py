@@ -14,8 +14,8 @@ RULE_SET = "acl-small-301"
 SCRUB_INTERVAL = 1
 # without keys a round takes one cycle for each memory, longer than this interval
 IDLE_INTERVAL = 2
-BEFORE_RESET = 4_000
-AFTER_RESET = 2_000
+BEFORE_RESET = 1_000
+AFTER_RESET = 500
 POLL = 64
 
 # registers that a reset returns to their specified values, with no write since
