@@ -2,13 +2,15 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 import stats_model as sm
 
 SLOTS = 8
 IDLE_SLOT = 7
 TILE_ROWS = 128
+CLOCK_NS = 10
 
 
 class StatsBench:
@@ -34,7 +36,7 @@ class StatsBench:
         self.new_lane_models()
         for name in ("rst_n", "stats_valid", "stats_rule_id", "stats_length", "snap", "snap_rule"):
             getattr(dut, name).value = 0
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
     def new_lane_models(self):
         """One exact counter model per lane, for the saturation pulses, which each
@@ -68,11 +70,16 @@ class StatsBench:
             self.snap_first_look = True
 
     async def wait_init(self):
+        # wait for the edge of init_done rather than look at every cycle of the sweep
         start = self.cycle
-        while not int(self.dut.init_done.value):
+        if not int(self.dut.init_done.value):
+            began = get_sim_time("ns")
+            limit = Timer((self.rules + 5) * CLOCK_NS, "ns")
+            await First(RisingEdge(self.dut.init_done), limit)
+            assert int(self.dut.init_done.value), "initialization sweep too long"
             await FallingEdge(self.dut.clk)
-            self.cycle += 1
-            assert self.cycle - start <= self.rules + 4, "initialization sweep too long"
+            self.cycle += round((get_sim_time("ns") - began) / CLOCK_NS)
+        assert self.cycle - start <= self.rules + 4, "initialization sweep too long"
         assert self.cycle - start >= self.rules, "initialization ended before every row"
 
     # one cycle: check what the last edge produced, then drive the next one
