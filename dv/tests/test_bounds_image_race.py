@@ -47,7 +47,8 @@ class BoundsImageRace(SkBaseTest):
         keys = rulegen.hit_keys(live, 400, f"{self.seed}/live") + rulegen.hit_keys(
             fresh, 400, f"{self.seed}/new"
         )
-        traffic = self.start_traffic(Pool(self.rng, keys).draw)
+        pool = Pool(self.rng, keys)
+        traffic = self.start_traffic(pool.draw)
         monitor = NetworkMonitor(self.dut, []).start()
 
         base = bounds[1].range(MEMORY)[0]
@@ -111,9 +112,13 @@ class BoundsImageRace(SkBaseTest):
             delay += following - offset
             await wait_cycles(self.dut, 20)
 
-        # the region takes its full bounds and an image, and keys check it
+        # the region takes its full bounds and an image, written with no keys running,
+        # and keys check it from before its commit
+        await traffic.stop()
         await control.set_bounds(0, 1, bounds[1])
         shadow = await control.load_tree(fresh, 0, 1, bounds[1])
+        traffic = self.start_traffic(pool.draw)
+        await wait_cycles(self.dut, SETTLE)
         await control.arm(PROFILE, 0, shadow.descriptor)
         record = await control.commit_ok(PROFILE, 0b1)
         await wait_cycles(self.dut, SETTLE)
