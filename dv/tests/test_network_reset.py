@@ -102,8 +102,10 @@ class NetworkReset(SkBaseTest):
         )
         assert await self.control.read(regs.SCRUB_CONTROL) == 0
 
-        # the block works again: a tree, a stream of the new one, and a commit
+        # the block works again: a tree, a stream of the new one under keys, and a commit
+        await traffic.stop()
         await self.install()
+        traffic = self.start_traffic(pool.draw)
         await self.control.write(regs.SCRUB_CONTROL, 1 | 1 << 16)
         await self.control.set_bounds(0, 1, self.bounds[1])
         await write_image(self.env, new_image, outstanding=4)
