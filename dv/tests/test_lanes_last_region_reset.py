@@ -39,7 +39,11 @@ class LanesLastRegionReset(LastFreeRegion):
         coverage.sample_reset_during("traffic")
         await reset_with_access(self)
         self.env.results.ready.pattern = always_ready
+
+        # the tree goes in with no keys running, then lookups in both lanes again
+        await traffic.stop()
         await self.install(pairs)
+        traffic = self.start_traffic(lambda count: self.rng.choices(pool, k=count))
         checked = self.env.scoreboard.checked
         await wait_cycles(self.dut, TRAFFIC)
         await traffic.stop()
