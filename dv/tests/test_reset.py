@@ -32,7 +32,7 @@ class ResetUnderTraffic(SkBaseTest):
         await wait_cycles(self.dut, 400)
         coverage.sample_reset_during("traffic")
         await reset_with_access(self)
-        await self.install()
+        traffic = await self.install_quiet(traffic, pool)
         await wait_cycles(self.dut, 300)
 
         # reset in mid-update, with an image burst in progress
@@ -45,7 +45,7 @@ class ResetUnderTraffic(SkBaseTest):
         coverage.sample_reset_during("update")
         await reset_with_access(self)
         await update
-        await self.install()
+        traffic = await self.install_quiet(traffic, pool)
         await wait_cycles(self.dut, 300)
 
         await traffic.stop()
@@ -85,6 +85,12 @@ class ResetUnderTraffic(SkBaseTest):
         await self.control.arm(0, 0, image.descriptor)
         await self.control.commit_ok(0, 0b1)
         return image
+
+    async def install_quiet(self, traffic, pool):
+        """Installs the tree with no keys running, then starts them again."""
+        await traffic.stop()
+        await self.install()
+        return self.start_traffic(lambda count: self.rng.choices(pool, k=count))
 
     async def partial_image(self, image, region):
         for address, data in image.writes():
