@@ -89,14 +89,13 @@ TEST_LONG := top_lanes_full_rate top_route_capacity_default top_full_capacity to
 RUN_TESTS ?= $(filter-out $(TEST_LONG),$(TESTS))
 KNOWN_FAILURES ?= dv/known_failures.txt
 
-# The longest runs start first, in the order of their run times on the simulator,
-# so that none of them is left running alone at the end.
+# The longest runs start first, in the order of their processor times on the
+# simulator, so that none of them is left running alone at the end.
 TEST_FIRST := top_lanes_full_rate top_route_capacity_default top_rewrite_target top_full_capacity \
-	top_lanes_rewrite_full_rate top_rewrite_full_rate top_scrub_under_load top_commit_after_b \
-	top_retired_region_write top_bounds_image_race \
-	top_deep_walk_leaf4 top_reset_scrub_stats top_update_traffic top_deep_walk top_network_reset \
-	top_inject_traffic top_image_rate top_route_lookup top_commit_before_b \
-	top_scrub_rewrite_race model-py top_multi_tree top_last_free_region
+	top_lanes_rewrite_full_rate top_rewrite_full_rate top_scrub_under_load top_update_traffic \
+	top_image_rate top_network_reset stats_full top_route_lookup top_lanes_image_rate model-py \
+	top_lanes_last_region_reset top_lanes_route top_deep_walk_leaf4 top_deep_walk top_multi_tree \
+	top_lanes_patterns top_lanes_commit_then_write top_network_drain top_reset_scrub_stats
 TEST_ORDER = $(foreach t,$(TEST_FIRST),$(filter $(t),$(RUN_TESTS))) $(filter-out $(TEST_FIRST),$(RUN_TESTS))
 
 # With TEST_SHARED_RUNS naming the runs folder of a coverage run that began beside
