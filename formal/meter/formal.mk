@@ -19,7 +19,8 @@ $(addprefix formal-meter-,$(METER_FORMAL_TASKS) $(METER_FORMAL_LONG_TASKS)): for
 	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 1; }
 	@rm -rf $(BUILD)/formal/meter_$* && mkdir -p $(BUILD)/formal
 	@echo "formal meter $*"
-	@cd formal/meter && timeout $(call meter_formal_timeout,$*) sby -f \
+	@cd formal/meter && $(call run_time,$(abspath $(BUILD))/formal/meter_$*.time) \
+	  timeout $(call meter_formal_timeout,$*) sby -f \
 	  -d $(abspath $(BUILD))/formal/meter_$* meter.sby $* > $(abspath $(BUILD))/formal/meter_$*.log 2>&1 \
 	  || { tail -20 $(abspath $(BUILD))/formal/meter_$*.log; echo "FAILED formal meter $*"; exit 1; }
 	@grep -q 'DONE (PASS' $(abspath $(BUILD))/formal/meter_$*.log \
