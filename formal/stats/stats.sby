@@ -2,9 +2,9 @@
 # so 30 cycles leave some 20 cycles of arbitrary hits and snapshots: every chain of
 # updates a read cannot see (up to three) followed by a snapshot of the same rule.
 # The full-width task runs 24 cycles. The two-lane task runs 30 cycles at narrow
-# widths, with both lanes free to hit any rule in every cycle, on the bit-level
-# engine, because the SMT engine had not finished it after ten minutes. The cover
-# tasks show the checks are reached.
+# widths, with both lanes free to hit any rule in every cycle. Both narrow tasks run
+# on the bit-level engine, which needs a fraction of the SMT engine's time at these
+# widths. The cover tasks show the checks are reached.
 [tasks]
 narrow
 full
@@ -25,7 +25,7 @@ lanes2_cover: mode cover
 lanes2_cover: depth 40
 
 [engines]
-narrow: smtbmc yices
+narrow: abc bmc3
 full: smtbmc yices
 cover: smtbmc yices
 lanes2: abc bmc3
