@@ -55,11 +55,17 @@ run_params = $(addprefix -G,$(wordlist 2,$(words $(RUN_$(1))),$(RUN_$(1))))
 # lint
 LINT_WAIVERS := rtl/lint/verilator.vlt
 
+# Verilator's optimizations of the model are switched off, because lint writes no
+# model. Without the DFG pass a combinational loop that it would have broken up is
+# still reported (UNOPTFLAT).
+LINT_NO_OPT := -fno-dfg -fno-localize -fno-func-opt -fno-subst -fno-subst-const -fno-reorder \
+	-fno-combine -fno-life -fno-life-post
+
 lint: $(addprefix lint-,$(CHECK_RUNS))
 
 lint-%:
 	@echo "lint $* ($(RUN_$*))"
-	@verilator --lint-only --quiet -Wall $(LINT_WAIVERS) -F $(RTL_LIST) -F $(MACRO_LIST) \
+	@verilator --lint-only --quiet -Wall $(LINT_NO_OPT) $(LINT_WAIVERS) -F $(RTL_LIST) -F $(MACRO_LIST) \
 	  --top-module $(call run_top,$*) $(call run_params,$*)
 	@slang --quiet -Werror --top $(call run_top,$*) $(call run_params,$*) \
 	  -F $(RTL_LIST) -F $(MACRO_LIST)
