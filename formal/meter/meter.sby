@@ -2,6 +2,8 @@
 # the first key reaches the result stage in step 11, so 22 steps with one lane leave
 # 11 cycles of results and 18 steps with two lanes leave 7. The deep and apply tasks
 # run outside CI. The codec tasks prove the lemma that the codec model rests on.
+# The simulator writes the cover traces from their witnesses, which takes less time
+# than reading every signal back from the solver.
 [tasks]
 lanes1 proof
 lanes2 proof
@@ -24,6 +26,7 @@ apply2: depth 48
 apply1: skip 37
 apply2: skip 37
 cover: mode cover
+cover: vcd_sim on
 cover: depth 24
 cover_apply1: depth 50
 codec: mode bmc

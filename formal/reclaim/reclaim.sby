@@ -1,5 +1,7 @@
 # Unbounded proof: k-induction closes at depth 2 with the harness's helper
 # assertions. The cover task reaches both cover statements by step 18.
+# The simulator writes the cover traces from their witnesses, which takes less time
+# than reading every signal back from the solver.
 [tasks]
 prove
 cover
@@ -8,6 +10,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
+cover: vcd_sim on
 cover: depth 28
 
 [engines]

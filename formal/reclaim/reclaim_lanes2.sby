@@ -1,5 +1,7 @@
 # The reclaim proof with two lanes, each with its own key line, and their drains
 # joined as in the top. Unbounded by k-induction at depth 2, as with one lane.
+# The simulator writes the cover traces from their witnesses, which takes less time
+# than reading every signal back from the solver.
 [tasks]
 prove
 cover
@@ -8,6 +10,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
+cover: vcd_sim on
 cover: depth 28
 
 [engines]

@@ -5,6 +5,8 @@
 # widths, with both lanes free to hit any rule in every cycle. Both narrow tasks run
 # on the bit-level engine, which needs a fraction of the SMT engine's time at these
 # widths. The cover tasks show the checks are reached.
+# The simulator writes the cover traces from their witnesses, which takes less time
+# than reading every signal back from the solver.
 [tasks]
 narrow
 full
@@ -18,10 +20,12 @@ narrow: depth 30
 full: mode bmc
 full: depth 24
 cover: mode cover
+cover: vcd_sim on
 cover: depth 40
 lanes2: mode bmc
 lanes2: depth 30
 lanes2_cover: mode cover
+lanes2_cover: vcd_sim on
 lanes2_cover: depth 40
 
 [engines]
