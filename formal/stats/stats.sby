@@ -2,9 +2,9 @@
 # so 30 cycles leave some 20 cycles of arbitrary hits and snapshots: every chain of
 # updates a read cannot see (up to three) followed by a snapshot of the same rule.
 # The full-width task runs 24 cycles. The two-lane task runs 30 cycles at narrow
-# widths, with both lanes free to hit any rule in every cycle. Both narrow tasks run
-# on the bit-level engine, which needs a fraction of the SMT engine's time at these
-# widths. The cover tasks show the checks are reached.
+# widths, with both lanes free to hit any rule in every cycle. The three tasks run on
+# the bit-level engine, which needs less time than the SMT engine for them. The cover
+# tasks show the checks are reached.
 # The simulator writes the cover traces from their witnesses, which takes less time
 # than reading every signal back from the solver.
 [tasks]
@@ -30,7 +30,7 @@ lanes2_cover: depth 40
 
 [engines]
 narrow: abc bmc3
-full: smtbmc yices
+full: abc bmc3
 cover: smtbmc yices
 lanes2: abc bmc3
 lanes2_cover: smtbmc yices
