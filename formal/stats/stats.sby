@@ -2,9 +2,11 @@
 # so 30 cycles leave some 20 cycles of arbitrary hits and snapshots: every chain of
 # updates a read cannot see (up to three) followed by a snapshot of the same rule.
 # The full-width task runs 24 cycles. The two-lane task runs 30 cycles at narrow
-# widths, with both lanes free to hit any rule in every cycle, on the bit-level
-# engine, because the SMT engine had not finished it after ten minutes. The cover
+# widths, with both lanes free to hit any rule in every cycle. The three tasks run on
+# the bit-level engine, which needs less time than the SMT engine for them. The cover
 # tasks show the checks are reached.
+# The simulator writes the cover traces from their witnesses, which takes less time
+# than reading every signal back from the solver.
 [tasks]
 narrow
 full
@@ -18,15 +20,17 @@ narrow: depth 30
 full: mode bmc
 full: depth 24
 cover: mode cover
+cover: vcd_sim on
 cover: depth 40
 lanes2: mode bmc
 lanes2: depth 30
 lanes2_cover: mode cover
+lanes2_cover: vcd_sim on
 lanes2_cover: depth 40
 
 [engines]
-narrow: smtbmc yices
-full: smtbmc yices
+narrow: abc bmc3
+full: abc bmc3
 cover: smtbmc yices
 lanes2: abc bmc3
 lanes2_cover: smtbmc yices
