@@ -1183,8 +1183,10 @@ With two lanes the harness keeps a shadow counter of the watched rule for each
 lane, checks each lane's forwarded value against its own shadow, and checks
 every snapshot against the sum of the shadows, each sum at most its maximum
 with a flag set by either lane or by a sum above the maximum. The two-lane task
-lets both lanes hit any rule in every cycle and runs on the bit-level engine
-(``abc bmc3``). Its cover task also reaches a snapshot with counts from both
+lets both lanes hit any rule in every cycle. The proof tasks at both widths
+and at both lane counts run on the bit-level engine (``abc bmc3``), which
+reaches their depths in a fraction of the SMT engine's time, and the cover
+tasks on the SMT engine. The two-lane cover task also reaches a snapshot with counts from both
 lanes. ``stats_forwarding_random_lanes2`` runs the same stimulus with a hit in
 each lane drawn apart, forwarding distances counted per lane, and the model's
 snapshot as the sum of both lanes' hits. It also fails unless at least 100
