@@ -366,6 +366,13 @@ Top-level tests
 Unless noted, top-level tests run with 4 profiles, 1 tree, 8-slot leaves,
 2,048 rules and 16 spill entries.
 
+A test of a race or a reset runs keys at full load from about 100 cycles
+before the event under test, such as the raced burst, the commit, the held
+write or the reset, and writes the rest of its images with no keys running.
+Image writes under load are the subject of ``top_update_traffic``,
+``top_multi_tree``, the rewrite tests and ``top_scrub_under_load``. The
+testbench ends a test at its first error.
+
 .. list-table::
    :header-rows: 1
 
