@@ -2,10 +2,12 @@
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
 import time
+import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -58,62 +60,119 @@ def apply_fault(copy: Path, row: dict[str, str]) -> str:
     return ""
 
 
-# run one registered test in a copy: ('passed'|'failed'|'not-run', detail)
-def run_test(copy: Path, test: str, args: argparse.Namespace) -> tuple[str, str]:
+# a row's entry is TEST, or TEST:CASE for one cocotb case of TEST
+def split_entry(entry: str) -> tuple[str, str]:
+    test, _, case = entry.partition(":")
+    return test, case
+
+
+# the cases of one run in their order, as (name, outcome), where a case that the
+# end of the simulation kept from starting is 'unreached', not 'failed'
+def read_cases(results: Path) -> list[tuple[str, str]]:
+    try:
+        root = ET.parse(results).getroot()
+    except (OSError, ET.ParseError):
+        return []
+    cases = []
+    ended = False
+    for case in root.iter("testcase"):
+        bad = case.findall("failure") + case.findall("error")
+        if not bad:
+            outcome = "skipped" if case.find("skipped") is not None else "passed"
+        elif bad[0].get("type", "").endswith("SimFailure"):
+            outcome = "unreached" if ended else "failed"
+            ended = True
+        else:
+            outcome = "failed"
+        cases.append((case.get("name", ""), outcome))
+    return cases
+
+
+# processor seconds (user and system) of one simulator run, 0 if not timed
+def processor_seconds(run_dir: Path) -> float:
+    try:
+        figures = (run_dir / "sim.time").read_text().split()
+        return float(figures[1]) + float(figures[2])
+    except (OSError, ValueError, IndexError):
+        return 0.0
+
+
+# run one entry of a row in a copy: ('passed'|'failed'|'not-run', detail, processor s)
+def run_test(copy: Path, entry: str, args: argparse.Namespace) -> tuple[str, str, float]:
+    test, case = split_entry(entry)
     command = [
         "make", "-C", str(copy), "--no-print-directory", f"VENV={args.venv}",
         f"TEST_TIMEOUT={args.timeout}", f"test-{test}",
     ]
-    log = copy / f"make-{test}.log"
+    environment = dict(os.environ)
+    environment.pop("COCOTB_TEST_FILTER", None)
+    if case:
+        environment["COCOTB_TEST_FILTER"] = rf"(^|\.){re.escape(case)}$"
+    log = copy / ("make-" + re.sub(r"[^\w.-]", "_", entry) + ".log")
     with log.open("w") as out:
-        subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, check=False)
+        subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, env=environment, check=False)
     run_dir = copy / "build" / test
+    seconds = processor_seconds(run_dir)
     try:
         built = int((run_dir / "build.rc").read_text().split()[0]) == 0
     except (OSError, ValueError, IndexError):
-        return "not-run", f"{test}: no build result, see {log}"
+        return "not-run", f"{entry}: no build result, see {log}", seconds
     if not built:
-        return "not-run", f"{test}: the design does not build, see {run_dir / 'sim.log'}"
+        return "not-run", f"{entry}: the design does not build, see {run_dir / 'sim.log'}", seconds
     # a wall-clock time-out is no kill; only the testbench's cycle watchdog is
     try:
         if int((run_dir / "sim.rc").read_text().split()[0]) == 124:
-            return "not-run", f"{test}: wall-clock time-out, see {run_dir / 'sim.log'}"
+            return "not-run", f"{entry}: wall-clock time-out, see {run_dir / 'sim.log'}", seconds
     except (OSError, ValueError, IndexError):
         pass
     try:
         verdict, _, summary = (run_dir / "status").read_text().strip().partition(" ")
     except OSError:
-        return "not-run", f"{test}: no test status, see {log}"
-    return ("passed" if verdict == "passed" else "failed"), f"{test}: {summary}"
+        return "not-run", f"{entry}: no test status, see {log}", seconds
+
+    # A filter that selects no case leaves a results file without cases, which
+    # the test's own check fails. That is a wrong name in the table, not a kill.
+    cases = read_cases(run_dir / "results.xml")
+    if case and [name for name, _ in cases] != [case]:
+        ran = " ".join(name for name, _ in cases) or "none"
+        return "not-run", f"{entry}: case {case} did not run alone (cases run: {ran})", seconds
+    failed = [name for name, outcome in cases if outcome == "failed"]
+    if failed:
+        summary += f"; failed {' '.join(failed)}"
+    return ("passed" if verdict == "passed" else "failed"), f"{entry}: {summary}", seconds
 
 
-# apply one fault and run its tests until one fails
-def run_mutant(row: dict[str, str], root: Path, args: argparse.Namespace) -> tuple[str, str, float]:
+# apply one fault and run its entries until one fails: (result, detail, wall s,
+# processor s, the killing test or '')
+def run_mutant(row: dict[str, str], root: Path, args: argparse.Namespace) -> tuple:
     started = time.monotonic()
     copy = args.build / row["id"]
     copy_repository(root, copy)
     error = apply_fault(copy, row)
     if error:
-        return "not-run", error, time.monotonic() - started
+        return "not-run", error, time.monotonic() - started, 0.0, ""
     details = []
-    for test in row["test"].split():
-        verdict, detail = run_test(copy, test, args)
+    spent = 0.0
+    for entry in row["test"].split():
+        verdict, detail, seconds = run_test(copy, entry, args)
         details.append(detail)
+        spent += seconds
         if verdict == "not-run":
-            return "not-run", detail, time.monotonic() - started
+            return "not-run", detail, time.monotonic() - started, spent, ""
         if verdict == "failed":
             shutil.rmtree(copy)
-            return "killed", detail, time.monotonic() - started
-    return "survived", "; ".join(details), time.monotonic() - started
+            return "killed", detail, time.monotonic() - started, spent, split_entry(entry)[0]
+    return "survived", "; ".join(details), time.monotonic() - started, spent, ""
 
 
-def run_baseline(test: str, root: Path, args: argparse.Namespace) -> tuple[str, str]:
+# the unchanged run of a whole test, which stands for each of its cases as well
+def run_baseline(test: str, root: Path, args: argparse.Namespace) -> tuple[str, str, float]:
     copy = args.build / f"base-{test}"
     copy_repository(root, copy)
-    verdict, detail = run_test(copy, test, args)
+    verdict, detail, seconds = run_test(copy, test, args)
     if verdict == "passed":
         shutil.rmtree(copy)
-    return verdict, detail
+    return verdict, detail, seconds
 
 
 # Results of a make test of the same tree that runs beside this one, for the
@@ -132,7 +191,7 @@ def shared_baselines(tests: list[str], root: Path, args: argparse.Namespace) -> 
                 continue
             verdict, _, summary = status.read_text().strip().partition(" ")
             found[test] = ("passed" if verdict == "passed" else "failed",
-                           f"{test}: {summary} (in make test)")
+                           f"{test}: {summary} (in make test)", 0.0)
         if len(found) == len(ran) or time.monotonic() > deadline:
             break
         time.sleep(5)
@@ -186,8 +245,10 @@ def main() -> int:
     else:
         rows = [row for row in table if row["unit"] in joined]
     for row in rows:
-        unknown = [test for test in row["test"].split() if test not in registered]
-        if unknown or not row["test"].split():
+        entries = row["test"].split()
+        unknown = [entry for entry in entries
+                   if split_entry(entry)[0] not in registered or entry.endswith(":")]
+        if unknown or not entries:
             problems.append(f"{row['id']} names no registered test ({' '.join(unknown)})")
     for problem in problems:
         print(f"FAILED {problem}")
@@ -205,7 +266,8 @@ def main() -> int:
     # that no run of them is left for the end, unless a make test beside this run
     # gives them. A kill by a later test of its row gets its unchanged run after the
     # mutants.
-    firsts = [] if args.baselines else sorted({row["test"].split()[0] for row in rows})
+    firsts = [] if args.baselines else sorted({split_entry(row["test"].split()[0])[0]
+                                                for row in rows})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         early = {test: pool.submit(run_baseline, test, root, args) for test in firsts}
         mutants = [pool.submit(run_mutant, row, root, args) for row in rows]
@@ -213,26 +275,26 @@ def main() -> int:
         baseline = {test: future.result() for test, future in early.items()}
 
     # a kill counts only if the test passes without the fault
-    killers = sorted({detail.split(":")[0] for result, detail, _ in results if result == "killed"})
+    killers = sorted({killer for result, *_, killer in results if result == "killed"})
     late = [test for test in killers if test not in baseline]
     if args.baselines:
         baseline.update(shared_baselines(late, root, args))
     else:
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
             baseline.update(zip(late, pool.map(lambda t: run_baseline(t, root, args), late)))
-    for index, (result, detail, seconds) in enumerate(results):
-        test = detail.split(":")[0]
+    for index, (result, detail, seconds, spent, test) in enumerate(results):
         if result == "killed" and baseline[test][0] != "passed":
             results[index] = ("not-run", f"{test} fails without the fault ({baseline[test][1]})",
-                              seconds)
+                              seconds, spent, test)
 
     counts = {"killed": 0, "survived": 0, "waived": 0, "not-run": 0}
     failed = False
     report = args.build / "results.csv"
     with report.open("w", newline="") as out:
         writer = csv.writer(out, lineterminator="\n")
-        writer.writerow(["id", "unit", "file", "line", "kind", "result", "seconds", "detail"])
-        for row, (result, detail, seconds) in zip(rows, results):
+        writer.writerow(["id", "unit", "file", "line", "kind", "result", "seconds", "processor",
+                         "detail"])
+        for row, (result, detail, seconds, spent, _) in zip(rows, results):
             if result == "survived" and row["waiver"].strip():
                 result = "waived"
             counts[result] += 1
@@ -244,9 +306,11 @@ def main() -> int:
                 print(f"         waiver: {row['waiver']}")
             failed |= result in ("survived", "not-run")
             writer.writerow([row["id"], row["unit"], row["file"], row["line"], row["kind"], result,
-                             f"{seconds:.0f}", detail])
+                             f"{seconds:.0f}", f"{spent:.0f}", detail])
     print(f"{counts['killed']} killed, {counts['survived']} survived, {counts['waived']} waived, "
           f"{counts['not-run']} not run (results in {report})")
+    print(f"simulator processor seconds: {sum(result[3] for result in results):.0f} on the "
+          f"faults, {sum(run[2] for run in baseline.values()):.0f} on unchanged runs")
     return 1 if failed else 0
 
 
