@@ -88,10 +88,11 @@ def read_cases(results: Path) -> list[tuple[str, str]]:
     return cases
 
 
-# processor seconds (user and system) of one simulator run, 0 if not timed
+# processor seconds (user and system) of one simulator run, 0 if not timed; the
+# figures are on the last line, below the exit status of a failed run
 def processor_seconds(run_dir: Path) -> float:
     try:
-        figures = (run_dir / "sim.time").read_text().split()
+        figures = (run_dir / "sim.time").read_text().splitlines()[-1].split()
         return float(figures[1]) + float(figures[2])
     except (OSError, ValueError, IndexError):
         return 0.0
