@@ -67,12 +67,13 @@ def split_entry(entry: str) -> tuple[str, str]:
 
 
 # the cases of one run in their order, as (name, outcome), where a case that the
-# end of the simulation kept from starting is 'unreached', not 'failed'
-def read_cases(results: Path) -> list[tuple[str, str]]:
+# end of the simulation kept from starting is 'unreached', not 'failed'; None
+# without a readable results file
+def read_cases(results: Path) -> list[tuple[str, str]] | None:
     try:
         root = ET.parse(results).getroot()
     except (OSError, ET.ParseError):
-        return []
+        return None
     cases = []
     ended = False
     for case in root.iter("testcase"):
@@ -134,10 +135,10 @@ def run_test(copy: Path, entry: str, args: argparse.Namespace) -> tuple[str, str
     # A filter that selects no case leaves a results file without cases, which
     # the test's own check fails. That is a wrong name in the table, not a kill.
     cases = read_cases(run_dir / "results.xml")
-    if case and [name for name, _ in cases] != [case]:
+    if case and cases is not None and [name for name, _ in cases] != [case]:
         ran = " ".join(name for name, _ in cases) or "none"
         return "not-run", f"{entry}: case {case} did not run alone (cases run: {ran})", seconds
-    failed = [name for name, outcome in cases if outcome == "failed"]
+    failed = [name for name, outcome in cases or [] if outcome == "failed"]
     if failed:
         summary += f"; failed {' '.join(failed)}"
     return ("passed" if verdict == "passed" else "failed"), f"{entry}: {summary}", seconds
