@@ -66,6 +66,10 @@ def split_entry(entry: str) -> tuple[str, str]:
     return test, case
 
 
+def entry_label(entry: str) -> str:
+    return re.sub(r"[^\w.-]", "_", entry)
+
+
 # the cases of one run in their order, as (name, outcome), where a case that the
 # end of the simulation kept from starting is 'unreached', not 'failed'; None
 # without a readable results file
@@ -110,7 +114,7 @@ def run_test(copy: Path, entry: str, args: argparse.Namespace) -> tuple[str, str
     environment.pop("COCOTB_TEST_FILTER", None)
     if case:
         environment["COCOTB_TEST_FILTER"] = rf"(^|\.){re.escape(case)}$"
-    log = copy / ("make-" + re.sub(r"[^\w.-]", "_", entry) + ".log")
+    log = copy / f"make-{entry_label(entry)}.log"
     with log.open("w") as out:
         subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, env=environment, check=False)
     run_dir = copy / "build" / test
@@ -145,7 +149,7 @@ def run_test(copy: Path, entry: str, args: argparse.Namespace) -> tuple[str, str
 
 
 # apply one fault and run its entries until one fails: (result, detail, wall s,
-# processor s, the killing test or '')
+# processor s, the killing entry or '')
 def run_mutant(row: dict[str, str], root: Path, args: argparse.Namespace) -> tuple:
     started = time.monotonic()
     copy = args.build / row["id"]
@@ -163,44 +167,47 @@ def run_mutant(row: dict[str, str], root: Path, args: argparse.Namespace) -> tup
             return "not-run", detail, time.monotonic() - started, spent, ""
         if verdict == "failed":
             shutil.rmtree(copy)
-            return "killed", detail, time.monotonic() - started, spent, split_entry(entry)[0]
+            return "killed", detail, time.monotonic() - started, spent, entry
     return "survived", "; ".join(details), time.monotonic() - started, spent, ""
 
 
-# the unchanged run of a whole test, which stands for each of its cases as well
-def run_baseline(test: str, root: Path, args: argparse.Namespace) -> tuple[str, str, float]:
-    copy = args.build / f"base-{test}"
+# the unchanged run of one entry, a named case alone
+def run_baseline(entry: str, root: Path, args: argparse.Namespace) -> tuple[str, str, float]:
+    copy = args.build / f"base-{entry_label(entry)}"
     copy_repository(root, copy)
-    verdict, detail, seconds = run_test(copy, test, args)
+    verdict, detail, seconds = run_test(copy, entry, args)
     if verdict == "passed":
         shutil.rmtree(copy)
     return verdict, detail, seconds
 
 
 # Results of a make test of the same tree that runs beside this one, for the
-# killers: each status must be newer than the file that marks that run's start.
-# A test that this make test does not run, or whose result has not come by the
-# deadline, gets its own unchanged run.
-def shared_baselines(tests: list[str], root: Path, args: argparse.Namespace) -> dict:
+# killing entries: each status must be newer than the file that marks that run's
+# start, and a passing test stands for each of its cases. An entry whose test
+# this make test does not run, or whose result has not come by the deadline,
+# gets its own unchanged run.
+def shared_baselines(entries: list[str], root: Path, args: argparse.Namespace) -> dict:
     since = args.since.stat().st_mtime if args.since else 0.0
     deadline = time.monotonic() + args.timeout
-    ran = tests if args.baseline_tests is None else [t for t in tests if t in args.baseline_tests]
+    ran = [entry for entry in entries
+           if args.baseline_tests is None or split_entry(entry)[0] in args.baseline_tests]
     found = {}
     while True:
-        for test in ran:
+        for entry in ran:
+            test = split_entry(entry)[0]
             status = args.baselines / test / "status"
-            if test in found or not status.is_file() or status.stat().st_mtime < since:
+            if entry in found or not status.is_file() or status.stat().st_mtime < since:
                 continue
             verdict, _, summary = status.read_text().strip().partition(" ")
-            found[test] = ("passed" if verdict == "passed" else "failed",
-                           f"{test}: {summary} (in make test)", 0.0)
+            found[entry] = ("passed" if verdict == "passed" else "failed",
+                            f"{test}: {summary} (in make test)", 0.0)
         if len(found) == len(ran) or time.monotonic() > deadline:
             break
         time.sleep(5)
-    late = [test for test in tests if test not in found]
+    late = [entry for entry in entries if entry not in found]
     print(f"unchanged runs: {len(found)} from make test, {len(late)} run here")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        found.update(zip(late, pool.map(lambda t: run_baseline(t, root, args), late)))
+        found.update(zip(late, pool.map(lambda e: run_baseline(e, root, args), late)))
     return found
 
 
@@ -264,30 +271,29 @@ def main() -> int:
     print(f"{len(rows)} mutants of {', '.join(sorted({r['unit'] for r in rows}))}, "
           f"{args.jobs} at a time")
 
-    # The unchanged runs of each row's first test share the pool with the mutants, so
-    # that no run of them is left for the end, unless a make test beside this run
-    # gives them. A kill by a later test of its row gets its unchanged run after the
-    # mutants.
-    firsts = [] if args.baselines else sorted({split_entry(row["test"].split()[0])[0]
-                                                for row in rows})
+    # The unchanged runs of each row's first entry share the pool with the mutants,
+    # so that no run of them is left for the end, unless a make test beside this
+    # run gives them. A kill by a later entry of its row gets its unchanged run
+    # after the mutants.
+    firsts = [] if args.baselines else sorted({row["test"].split()[0] for row in rows})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        early = {test: pool.submit(run_baseline, test, root, args) for test in firsts}
+        early = {entry: pool.submit(run_baseline, entry, root, args) for entry in firsts}
         mutants = [pool.submit(run_mutant, row, root, args) for row in rows]
         results = [future.result() for future in mutants]
-        baseline = {test: future.result() for test, future in early.items()}
+        baseline = {entry: future.result() for entry, future in early.items()}
 
-    # a kill counts only if the test passes without the fault
+    # a kill counts only if the entry passes without the fault
     killers = sorted({killer for result, *_, killer in results if result == "killed"})
-    late = [test for test in killers if test not in baseline]
+    late = [entry for entry in killers if entry not in baseline]
     if args.baselines:
         baseline.update(shared_baselines(late, root, args))
     else:
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            baseline.update(zip(late, pool.map(lambda t: run_baseline(t, root, args), late)))
-    for index, (result, detail, seconds, spent, test) in enumerate(results):
-        if result == "killed" and baseline[test][0] != "passed":
-            results[index] = ("not-run", f"{test} fails without the fault ({baseline[test][1]})",
-                              seconds, spent, test)
+            baseline.update(zip(late, pool.map(lambda e: run_baseline(e, root, args), late)))
+    for index, (result, detail, seconds, spent, entry) in enumerate(results):
+        if result == "killed" and baseline[entry][0] != "passed":
+            results[index] = ("not-run", f"{entry} fails without the fault ({baseline[entry][1]})",
+                              seconds, spent, entry)
 
     counts = {"killed": 0, "survived": 0, "waived": 0, "not-run": 0}
     failed = False
