@@ -5,7 +5,7 @@ SIM_THREADS ?= 2
 SEED ?= 1
 TEST_TIMEOUT ?= 900
 # a test may set NAME_TIMEOUT, the wall-clock limit of its run in seconds
-test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+test_timeout = $(call scale_timeout,$(or $($(1)_TIMEOUT),$(TEST_TIMEOUT)))
 SIM_COVERAGE ?= 0
 # each run and model build writes its wall-clock and processor seconds to a
 # .time file beside its log, which dv/scripts/cpu_report.py sums up
@@ -72,7 +72,7 @@ sim-model-%: $(VENV_STAMP)
 	@echo "build $* on verilator"
 	@printf '`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' $($*_TOP) \
 	  > $(BUILD)/models/$*/top.vlt
-	@cd $(BUILD)/models/$* && { $(call run_time,verilate.time) timeout $(TEST_TIMEOUT) verilator --cc --exe \
+	@cd $(BUILD)/models/$* && { $(call run_time,verilate.time) timeout $(call scale_timeout,$(TEST_TIMEOUT)) verilator --cc --exe \
 	  $(VERILATOR_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	  --vpi top.vlt $(abspath $(VERILATOR_PUBLIC)) --prefix Vtop -o Vtop -Mdir obj --timescale 1ns/1ps \
 	  --top-module $($*_TOP) $(call sim_params,$*) \
@@ -80,7 +80,7 @@ sim-model-%: $(VENV_STAMP)
 	  $(call sim_sources,$($*_FILES)) "$$($(COCOTB_CONFIG) --share)/lib/verilator/verilator.cpp" \
 	  > build.log 2>&1; echo $$? > build.rc; }
 	@if [ "$$(cat $(BUILD)/models/$*/build.rc 2> /dev/null)" = 0 ]; then cd $(BUILD)/models/$* && { \
-	  $(call run_time,compile.time) timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory -C obj -f Vtop.mk \
+	  $(call run_time,compile.time) timeout $(call scale_timeout,$(TEST_TIMEOUT)) $(MAKE) --no-print-directory -C obj -f Vtop.mk \
 	  $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(SIM_THREADS)) $(VERILATOR_MAKEFLAGS) \
 	  >> build.log 2>&1; echo $$? > build.rc; }; fi
 
