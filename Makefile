@@ -4,6 +4,11 @@ PYTHON := $(abspath $(VENV))/bin/python
 VENV_STAMP := $(VENV)/.installed
 HOST_PYTHON ?= python3
 
+# Every wall-clock limit is multiplied by TIMEOUT_SCALE, which CI raises on a
+# machine of fewer than eight cores, where its steps share fewer processors.
+TIMEOUT_SCALE ?= 1
+scale_timeout = $(shell expr $(1) \* $(TIMEOUT_SCALE))
+
 RTL_LIST := rtl/sk_acl.f
 MACRO_LIST := rtl/sk_macros.f
 CONFIGS := $(wildcard rtl/cfg/*.cfg)
@@ -116,7 +121,7 @@ test: $(VENV_STAMP)
 	@$(if $(TEST_OWN),$(MAKE) --no-print-directory -k $(addprefix test-,$(TEST_OWN)) || true)
 	@$(PYTHON) dv/scripts/test_summary.py --build $(BUILD) --known $(KNOWN_FAILURES) \
 	  --registered "$(TESTS)" $(if $(TEST_SHARED),--shared "$(TEST_SHARED)" \
-	  --shared-build $(TEST_SHARED_RUNS) --since $(TEST_SHARED_SINCE) --wait $(COVERAGE_TIMEOUT)) \
+	  --shared-build $(TEST_SHARED_RUNS) --since $(TEST_SHARED_SINCE) --wait $(call scale_timeout,$(COVERAGE_TIMEOUT))) \
 	  $(RUN_TESTS)
 
 test-long: $(VENV_STAMP)
@@ -132,7 +137,7 @@ MUTANT_DRAW ?= 30
 # stand for the unchanged runs of the killing tests that it runs on the simulator
 mutants: $(VENV_STAMP)
 	@$(PYTHON) dv/mutants/run.py --venv $(VENV) --registered "$(TESTS)" \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --build $(BUILD)/mutants \
+	  --jobs $(MUTANT_JOBS) --timeout $(call scale_timeout,$(MUTANT_TIMEOUT)) --build $(BUILD)/mutants \
 	  $(if $(MUTANT_BASELINES),--baselines $(MUTANT_BASELINES) \
 	    --baseline-tests "$(filter-out $(TEST_SHARED),$(RUN_TESTS))") \
 	  $(if $(MUTANT_BASELINES_SINCE),--since $(MUTANT_BASELINES_SINCE)) $(MUTANTS)

@@ -38,7 +38,7 @@ formal-$(1):
 	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 1; }
 	@rm -rf $$(BUILD)/formal/$(1) && mkdir -p $$(BUILD)/formal/$(1)
 	@echo "prove $(1)"
-	@cd $(dir $(2)) && $$(call run_time,$$(abspath $$(BUILD)/formal/$(1))/sby.time) timeout $$(or $$(FORMAL_TIMEOUT_$(1)),$$(FORMAL_TIMEOUT)) sby -f -j $$(FORMAL_THREADS) \
+	@cd $(dir $(2)) && $$(call run_time,$$(abspath $$(BUILD)/formal/$(1))/sby.time) timeout $$(call scale_timeout,$$(or $$(FORMAL_TIMEOUT_$(1)),$$(FORMAL_TIMEOUT))) sby -f -j $$(FORMAL_THREADS) \
 	  --prefix $$(abspath $$(BUILD)/formal/$(1))/$(1) $(notdir $(2)) \
 	  > $$(abspath $$(BUILD)/formal/$(1))/sby.log 2>&1; \
 	  rc=$$$$?; \

@@ -108,7 +108,7 @@ def run_test(copy: Path, entry: str, args: argparse.Namespace) -> tuple[str, str
     test, case = split_entry(entry)
     command = [
         "make", "-C", str(copy), "--no-print-directory", f"VENV={args.venv}",
-        f"TEST_TIMEOUT={args.timeout}", f"test-{test}",
+        f"TEST_TIMEOUT={args.timeout}", "TIMEOUT_SCALE=1", f"test-{test}",
     ]
     environment = dict(os.environ)
     environment.pop("COCOTB_TEST_FILTER", None)

@@ -20,7 +20,7 @@ $(addprefix formal-meter-,$(METER_FORMAL_TASKS) $(METER_FORMAL_LONG_TASKS)): for
 	@rm -rf $(BUILD)/formal/meter_$* && mkdir -p $(BUILD)/formal
 	@echo "formal meter $*"
 	@cd formal/meter && $(call run_time,$(abspath $(BUILD))/formal/meter_$*.time) \
-	  timeout $(call meter_formal_timeout,$*) sby -f \
+	  timeout $(call scale_timeout,$(call meter_formal_timeout,$*)) sby -f \
 	  -d $(abspath $(BUILD))/formal/meter_$* meter.sby $* > $(abspath $(BUILD))/formal/meter_$*.log 2>&1 \
 	  || { tail -20 $(abspath $(BUILD))/formal/meter_$*.log; echo "FAILED formal meter $*"; exit 1; }
 	@grep -q 'DONE (PASS' $(abspath $(BUILD))/formal/meter_$*.log \

@@ -13,7 +13,7 @@ $(addprefix formal-stats-,$(STATS_FORMAL_TASKS)): formal-stats-%:
 	@rm -rf $(BUILD)/formal/stats_$* && mkdir -p $(BUILD)/formal
 	@echo "formal stats $*"
 	@cd formal/stats && $(call run_time,$(abspath $(BUILD))/formal/stats_$*.time) \
-	  timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/stats_$* \
+	  timeout $(call scale_timeout,$(FORMAL_TIMEOUT)) sby -f -d $(abspath $(BUILD))/formal/stats_$* \
 	  stats.sby $* > $(abspath $(BUILD))/formal/stats_$*.log 2>&1 \
 	  || { tail -20 $(abspath $(BUILD))/formal/stats_$*.log; exit 1; }
 	@grep -q 'DONE (PASS' $(abspath $(BUILD))/formal/stats_$*.log \
