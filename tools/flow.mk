@@ -23,7 +23,7 @@ SYNTH_CELL_LIBS = $(foreach kind,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_LIB)/asa
 SYNTH_MACRO_LIBS = $(foreach name,$(MACRO_NAMES),$(ASAP7_LIB)/$(name).lib)
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_REPORTS = summary.rpt units.rpt unit_paths.rpt timing.rpt endpoints.rpt estimate.rpt \
-	cells.rpt memories.rpt
+	cells.rpt memories.rpt reset.rpt
 
 # every run is synthesized, even after one has failed, and the runs are judged
 # together from their reports
@@ -35,6 +35,9 @@ synth: $(addprefix synth-run-,$(SYNTH_RUNS))
 	  awk '/^worst slack/ { found = 1; late = ($$3 < 0) } END { exit (!found || late) }' \
 	    $(BUILD)/synth/$$run/summary.rpt 2>/dev/null \
 	    || { echo "synth: $$run does not meet setup timing"; status=1; }; \
+	  awk '/^reset slack/ { found = 1; late = ($$3 < 0) } END { exit (!found || late) }' \
+	    $(BUILD)/synth/$$run/summary.rpt 2>/dev/null \
+	    || { echo "synth: $$run has no reset slack or misses it"; status=1; }; \
 	done; exit $$status
 
 synth-run-%:

@@ -38,6 +38,16 @@ report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_memories > $out/memories.rpt
 
+# the reset, timed from its port like any input
+report_checks -from [get_ports i_rst_n] -path_count 10 > $out/reset.rpt
+report_checks -from [get_ports i_rst_n] -path_count 1 -format end > $out/reset_end.rpt
+set in [open $out/reset_end.rpt r]
+set reset_line [read $in]
+close $in
+if {![regexp {Endpoint (\S+), slack (\S+), from i_rst_n} $reset_line -> reset_end reset_slack]} {
+  error "no timed path from i_rst_n in $out/reset_end.rpt"
+}
+
 # worst path and failing endpoints for each pair of start and end units
 set endpoints 0
 set in [open $out/endpoints.rpt r]
@@ -106,6 +116,7 @@ puts $summary "clock period        [get_property [lindex [all_clocks] 0] period]
 puts $summary [format "worst slack         %.1f ps" [worst_slack]]
 puts $summary [format "total neg. slack    %.1f ps" [total_negative_slack]]
 puts $summary "failing endpoints   $failing_endpoints of $endpoints"
+puts $summary [format "reset slack         %.1f ps (%s)" $reset_slack $reset_end]
 puts $summary "cells               $cells"
 puts $summary "registers           $registers"
 puts $summary "macros              [llength $macro_cells]"
