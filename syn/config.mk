@@ -61,8 +61,5 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # hold slack at the fast corner after the last repair
 export HOLD_SLACK_MARGIN = 20
 
-# the reset is timed from the clock tree step on
-export PRE_CTS_TCL = $(abspath $(SK_SYN_DIR)time_reset.tcl)
-
 # slack at both corners after routing
 export POST_FINAL_REPORT_TCL = $(abspath $(SK_SYN_DIR)corner_slack.tcl)

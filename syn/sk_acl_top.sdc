@@ -1,6 +1,15 @@
 set clock_period 2353
-set io_max_fraction 0.3
-set io_min_fraction 0.05
+set setup_uncertainty 50
+set hold_uncertainty 20
+
+# external ports: inputs arrive and outputs are taken 30 % of the period
+# from the edge
+set port_max_fraction 0.3
+
+# No port changes sooner than 20 ps after the edge, which is below the
+# clock-to-output of the fastest register at the fast corner. Inputs assume
+# it, and outputs are held to it with the hold uncertainty on top.
+set port_earliest 20
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
@@ -14,26 +23,43 @@ create_clock -name core_clock -period $clock_period [get_ports i_clk]
 create_clock -name port_clock -period $clock_period
 set_clock_latency -source 0 [get_clocks port_clock]
 
-set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 
 # Hold compares two arrivals of the same clock edge, so cycle jitter does not
 # count against it, and after the clock tree its skew is in the propagated
 # latencies. A 50 ps hold margin would pad every flop-to-flop connection of
 # the delay lines, so hold keeps 20 ps.
-set_clock_uncertainty -hold 20 [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
-# separate bounds for setup and hold on every port, reset included
+# every port, the reset included
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -clock port_clock -max [expr {$clock_period * $io_max_fraction}] $inputs
-set_input_delay -clock port_clock -min [expr {$clock_period * $io_min_fraction}] $inputs
-set_output_delay -clock port_clock -max [expr {$clock_period * $io_max_fraction}] [all_outputs]
-set_output_delay -clock port_clock -min [expr {$clock_period * $io_min_fraction}] [all_outputs]
+set port_max [expr {$clock_period * $port_max_fraction}]
+set_input_delay -clock port_clock -max $port_max $inputs
+set_input_delay -clock port_clock -min $port_earliest $inputs
+set_output_delay -clock port_clock -max $port_max [all_outputs]
+set_output_delay -clock port_clock -min [expr {-$port_earliest}] [all_outputs]
 
 set_load 2.0 [all_outputs]
 
-# The reset net reaches every register and gets no buffer tree until placement
-# repairs its fanout, so its unbuffered delay would mask the data paths. Only
-# data pins are timed before placement. The layout lifts this exception ahead
-# of the clock tree (syn/time_reset.tcl), so the reset is timed as a data input
-# with the delays above from the clock tree step to sign-off.
-set_false_path -from [get_ports i_rst_n]
+# Ports between two layout runs take the budget of their boundary instead. A
+# boundary time is when the driving run's output must have settled and when
+# the receiving run takes its input to arrive, so the two runs share exactly
+# one period less the setup uncertainty.
+# synthesis gives the design as an object and the router as its name
+set design [current_design]
+catch {set design [get_property $design name]}
+source [file join [file dirname [info script]] port_budgets.tcl]
+if {[dict exists $port_budgets $design]} {
+  set boundary_end [expr {$clock_period - $setup_uncertainty}]
+  dict for {port boundary} [dict get $port_budgets $design] {
+    set pins [get_ports -quiet [list $port "$port\[*\]"]]
+    if {[llength $pins] == 0} {
+      error "port budget names $port, which $design does not have"
+    }
+    if {[string match i_* $port]} {
+      set_input_delay -clock port_clock -max $boundary $pins
+    } else {
+      set_output_delay -clock port_clock -max [expr {$boundary_end - $boundary}] $pins
+    }
+  }
+}

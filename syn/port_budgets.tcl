@@ -1,0 +1,1 @@
+set port_budgets [dict create]
