@@ -147,3 +147,26 @@ $(eval $(call gate_test,gate_lookup,test_gate_lookup))
 $(eval $(call gate_test,gate_reset_known,test_reset_known))
 
 gate: $(addprefix test-,$(GATE_TESTS))
+
+# port budgets between layout runs: every run synthesized with zero port
+# delays, then the boundary times of syn/port_budgets.py, written into
+# syn/port_budgets.tcl
+BUDGET_DIR = $(BUILD)/budgets
+BUDGET_CONFIGS = $(foreach cfg,$(PNR_CFG) $(PNR_LANES_CFG),\
+	--config $(cfg):$(subst $(SPACE),$(COMMA),$(wordlist 2,$(words $(RUN_$(cfg))),$(RUN_$(cfg)))))
+
+.PHONY: budgets
+budgets: $(addprefix budget-,$(PNR_RUNS))
+	@$(HOST_PYTHON) syn/port_budgets.py --sdc $(SYNTH_SDC) --timing $(BUDGET_DIR) \
+	  $(foreach run,$(PNR_RUNS),--run $(run):$(PNR_TOP_$(run))) $(BUDGET_CONFIGS) \
+	  --rtl $(RTL_LIST) $(MACRO_LIST) --out syn/port_budgets.tcl
+
+budget-%:
+	@test -n "$(PNR_TOP_$*)" || { echo "budgets: no run $*"; exit 1; }
+	@rm -rf $(BUDGET_DIR)/$* && mkdir -p $(BUDGET_DIR)/$*
+	@SYNTH_OUT=$(BUDGET_DIR)/$* SYNTH_TOP=$(PNR_TOP_$*) SYNTH_PARAMS="$(PNR_PARAMS_$*)" \
+	  SYNTH_FILES="$(RTL_FILES)" SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_SDC=$(SYNTH_SDC) SYNTH_THREADS=1 \
+	  gatesyn tools/port_timing.tcl > $(BUDGET_DIR)/$*/synth.log 2>&1 \
+	  || { tail -20 $(BUDGET_DIR)/$*/synth.log; echo "budgets: synthesis of $* failed"; exit 1; }
+	@test -s $(BUDGET_DIR)/$*/ports.tsv || { echo "budgets: $* wrote no port timing"; exit 1; }
