@@ -382,9 +382,9 @@ The result is formed by the first case that applies:
      - none
 
 The key's path is every cut word and split node that its lookup reads in any
-tree, the ``n`` slots of each leaf it searches, and the action word of a
-winning tree rule. Other slots read in the same leaf access are not part of
-the path. A single-bit error is
+tree, the ``n`` slots of each leaf it searches, and the action word of the
+tree rule that wins the key (none when a spill entry wins). Other slots read
+in the same leaf access are not part of the path. A single-bit error is
 corrected and changes nothing in the result or its timing. An uncorrectable
 error on a word the lookup does not read has no effect on that key. The fail
 action and the default action are the values current for keys accepted in that
@@ -1063,7 +1063,8 @@ The control port is an AXI4-Lite slave with 32-bit registers at 16-bit byte
 addresses. It accepts one write per cycle and executes writes in order. The
 address and data of a write are taken in the same cycle, so AWREADY and WREADY
 are high together and only while AWVALID and WVALID are both high.
-Address bits 1:0 are ignored. A write to an unmapped address, or a read of
+Address bits 1:0 are ignored. Bits outside a register's fields are ignored
+on write and read as zero. A write to an unmapped address, or a read of
 one, gets DECERR with read data zero. A write whose ``wstrb`` is not ``0xF``
 to a mapped address is refused with SLVERR. A write to a read-only register,
 and a read of a write-only one, get SLVERR with read data zero. A read of
@@ -1132,8 +1133,7 @@ ARREADY is low while two are waiting for their R handshake.
      - ``FAIL_NEXT_HOP``
      - RW
      - 0
-     - [15:0] next hop used for bad keys and uncorrectable errors. Bits
-       31:16 read as zero.
+     - [15:0] next hop used for bad keys and uncorrectable errors.
    * - 0x0040
      - ``COMMIT``
      - WO
@@ -1310,9 +1310,9 @@ ARREADY is low while two are waiting for their R handshake.
      - RW
      - 0
      - Staged route select of profile p: [3:0] IPv4 table, [7] IPv4 enable,
-       [11:8] IPv6 table, [15] IPv6 enable. Other bits read as zero. Made
-       current by the next successful commit of p. SLVERR and no change for
-       ``p >= PROFILES``, or for an enable bit set with its table not below
+       [11:8] IPv6 table, [15] IPv6 enable. Made current by the next
+       successful commit of p. SLVERR and no change for ``p >= PROFILES``,
+       or for an enable bit set with its table not below
        ``ROUTE_TABLES``. A table field whose enable bit is clear is stored
        and read back as written, whatever its value.
    * - 0x0600 + 4p
@@ -1320,8 +1320,7 @@ ARREADY is low while two are waiting for their R handshake.
      - RW
      - 0
      - [15:0] staged default next hop of profile p, made current by the next
-       successful commit of p. Bits 31:16 read as zero. SLVERR for
-       ``p >= PROFILES``.
+       successful commit of p. SLVERR for ``p >= PROFILES``.
    * - 0x0700 to 0x09F8
      - Meter registers
      -
@@ -1334,12 +1333,16 @@ ARREADY is low while two are waiting for their R handshake.
    * - n
      - Counts
    * - 0
-     - Keys accepted, one for each lane that is not empty.
+     - Keys accepted, one for each lane that is not empty. A read whose
+       address handshake is in cycle ``a + 2`` or later shows a key accepted
+       in cycle ``a``.
    * - 1
      - Results produced, one for each lane of a result beat that holds a
-       result. Counters 1 to 6 and 11 to 15 count a result when it is written
-       into the result queue, so under back-pressure they run ahead of the
-       result port by the results still queued.
+       result. Counters 1 to 6 and 11 to 15 count a result two cycles after
+       it is written into the result queue, which is cycle ``a + 39`` for a
+       key accepted in cycle ``a`` (see `Latency`_). A read whose address
+       handshake is in ``a + 41`` or later shows it. Under back-pressure these
+       counters run ahead of the result port.
    * - 2
      - Results with ``hit``.
    * - 3
@@ -1387,11 +1390,13 @@ columns. The action memory has ID 0x40, and meter bank b has ID 0x48 + b
 ECC errors and scrubbing
 ------------------------
 
-A corrected error on a key read or a scrub read increments counter 7 and
-updates ``CORR_LAST``, unless it repeats the (lane, memory, row) already held
-in ``CORR_LAST``. A corrected error on a key read queues a repair of its row,
-which is a scrub read of that row (below). An
-uncorrectable error on a key read forces the fail action as in
+A key read reports only the errors of words on the key's path (meter rows
+aside, see `Meter errors and sweep`_), and not those of the other slots of its
+leaf access or the other words of its action row. A corrected error on a key
+read or a scrub read increments counter 7 and updates ``CORR_LAST``, unless
+it repeats the (lane, memory, row) already held in ``CORR_LAST``. A corrected
+error on a key read queues a repair of its row, which is a scrub read of that
+row (below). An uncorrectable error on a key read forces the fail action as in
 `Classification`_, and an uncorrectable error found by a key read or the
 scrubber is pushed into the 8-entry ``UE_LOG`` and sets
 ``INT_STATUS.UNCORRECTABLE``. When the log is full, the entry is lost, the loss
@@ -1421,10 +1426,11 @@ At most one error report is taken in each cycle, from the key reads of every
 memory, the action read and the scrubber together. An uncorrectable report is
 taken ahead of a corrected one, and among reports of the same kind the lowest
 memory ID wins. Within one memory, a key read's report is taken ahead of a
-scrub report of the same kind. Every other report of that cycle is lost and
-adds one to counter 10. A lost report is not logged, does not count in
-counter 7 and queues no repair. An uncorrectable report that is taken but
-finds the log full counts only in ``UE_LOG_STATUS``, never in counter 10.
+scrub report of the same kind, and lane 0's key read ahead of lane 1's. Every
+other report of that cycle is lost and adds one to counter 10. A lost report
+is not logged, does not count in counter 7 and queues no repair. An
+uncorrectable report that is taken but finds the log full counts only in
+``UE_LOG_STATUS``, never in counter 10.
 
 A repair reads its row again as a scrub read does. It reports its errors like
 a scrub read (``UE_LOG`` [30] set) and writes the row back under the same
@@ -1822,8 +1828,7 @@ Meter registers
      - 0
      - Current committed clock in bytes.
 
-Unused bits of the staged registers read as zero. Offsets 0x0800 to 0x081F
-(profile 0) and 0x081C + 32k are unmapped.
+Offsets 0x0800 to 0x081F (profile 0) and 0x081C + 32k are unmapped.
 
 Timing
 ------
@@ -1834,9 +1839,11 @@ Admission
 A free-running slot counter counts 0 to 7 from reset. No beat is accepted in
 slot 7, so at most seven beats are accepted in any eight consecutive cycles. A
 beat is accepted only when the number of accepted beats whose result beats have
-not yet been taken from the result port is at most L - 2 = 38 before it. A
-beat whose lanes are all empty is not counted. ``o_key_tready`` is low during
-reset and until ``STATUS.INIT_DONE`` is set.
+not yet been taken from the result port is at most L - 2 = 38 before it. The
+number is taken at the start of the cycle, so a result beat taken in the same
+cycle still counts. A beat whose lanes are all empty is not counted.
+``o_key_tready`` is low in slot 7, when the number is above 38, during reset
+and until ``STATUS.INIT_DONE`` is set, and high in every other cycle.
 
 Latency
 ~~~~~~~
@@ -1850,7 +1857,8 @@ forwarding window of ``METER_WINDOW`` = 5 cycles.
 
 L is 40 cycles for every value of ``LANES``. A beat accepted in cycle ``a``
 has its result beat offered on the result port in cycle ``a + 40`` if every
-result beat ahead of it has been taken by then. If the result port was ready
+result beat ahead of it has been taken by then. Otherwise it is offered in the
+cycle after the result beat ahead of it is taken. If the result port was ready
 in every cycle from ``a`` to ``a + 40``, the result is taken in cycle
 ``a + 40``. Back-pressure on the result port stops
 admission through the limit above and never changes the result itself.
@@ -1903,7 +1911,12 @@ Concurrent requests
        dropped.
    * - A statistics snapshot and a hit on the same rule
      - The hit is counted either in the snapshot or in the counters that
-       remain, never in both and never in neither. The order is free.
+       remain, never in both and never in neither. A hit whose result is
+       written into the result queue in or before the cycle of the
+       ``STATS_CMD`` write handshake is in this snapshot or an earlier one,
+       and one written after a read that follows the command's B has shown
+       ``STATS_STATUS.busy`` clear is not. The order is free only between the
+       two.
    * - A spill load and a commit
      - Executed in control-port order. A load after the commit acts on the
        next version.
@@ -1916,7 +1929,8 @@ Concurrent requests
        whatever their profiles and lanes.
    * - A statistics snapshot and hits on the same rule in both lanes
      - Each hit is counted either in the snapshot or in the counters that
-       remain, never in both and never in neither.
+       remain, never in both and never in neither. The bounds of the row above
+       apply to each hit.
    * - An image row and a scrub write-back on the same row, with the copies
        free in different cycles
      - Decided in each copy alone by the rule above, so one copy can drop its
@@ -1983,10 +1997,14 @@ its reset value.
 After reset the block writes every row of every memory with zero (valid check
 bits, no valid leaf slot), clears every statistics counter and writes every
 meter row of every bank full (class 0, both finish values 0). The meter
-clocks and every meter setting are zero. This
-initialization takes one cycle per row of the deepest memory. The key port and
-the image port accept nothing until it ends, which is shown by
-``STATUS.INIT_DONE``. The control port takes a write or a read presented in
-the first cycle after reset in that cycle. A key accepted right after
-initialization, with no commit yet, gets the reset default action with ``hit``
-clear, and next hop 0 with ``route_hit`` clear.
+clocks and every meter setting are zero. This initialization takes one cycle
+per row of the deepest memory, the statistics and meter memories included,
+which is the larger of ``2 S`` and ``RULES`` (32,768 cycles at the default
+parameters). The key port and the image port accept nothing until it ends,
+which is shown by ``STATUS.INIT_DONE``. A read of ``STATUS`` whose address
+handshake is that many cycles or more after the first cycle in which
+``i_rst_n`` is high shows ``INIT_DONE`` set. The control port takes a write or
+a read presented in the first cycle in which ``i_rst_n`` is high in that
+cycle. A key accepted right after initialization, with no commit yet, gets
+the reset default action with ``hit`` clear, and next hop 0 with
+``route_hit`` clear.
