@@ -148,9 +148,9 @@ $(eval $(call gate_test,gate_reset_known,test_reset_known))
 
 gate: $(addprefix test-,$(GATE_TESTS))
 
-# port budgets between layout runs: every run synthesized with zero port
-# delays, then the boundary times of syn/port_budgets.py, written into
-# syn/port_budgets.tcl
+# port budgets between layout runs: every run synthesized under the present
+# budgets, then the boundary times of syn/port_budgets.py, written into the
+# constraints
 BUDGET_DIR = $(BUILD)/budgets
 BUDGET_CONFIGS = $(foreach cfg,$(PNR_CFG) $(PNR_LANES_CFG),\
 	--config $(cfg):$(subst $(SPACE),$(COMMA),$(wordlist 2,$(words $(RUN_$(cfg))),$(RUN_$(cfg)))))
@@ -159,7 +159,7 @@ BUDGET_CONFIGS = $(foreach cfg,$(PNR_CFG) $(PNR_LANES_CFG),\
 budgets: $(addprefix budget-,$(PNR_RUNS))
 	@$(HOST_PYTHON) syn/port_budgets.py --sdc $(SYNTH_SDC) --timing $(BUDGET_DIR) \
 	  $(foreach run,$(PNR_RUNS),--run $(run):$(PNR_TOP_$(run))) $(BUDGET_CONFIGS) \
-	  --rtl $(RTL_LIST) $(MACRO_LIST) --out syn/port_budgets.tcl
+	  --rtl $(RTL_LIST) $(MACRO_LIST)
 
 budget-%:
 	@test -n "$(PNR_TOP_$*)" || { echo "budgets: no run $*"; exit 1; }
