@@ -63,3 +63,6 @@ export HOLD_SLACK_MARGIN = 20
 
 # slack at both corners after routing
 export POST_FINAL_REPORT_TCL = $(abspath $(SK_SYN_DIR)corner_slack.tcl)
+
+# hold repair after the clock tree, without the cap on delay cells
+export POST_CTS_TCL = $(abspath $(SK_SYN_DIR)hold_repair.tcl)

@@ -6,22 +6,21 @@ set hold_uncertainty 20
 # from the edge
 set port_max_fraction 0.3
 
-# No port changes sooner than 20 ps after the edge, which is below the
+# No port changes sooner than 10 ps after the edge, which is below the
 # clock-to-output of the fastest register at the fast corner. Inputs assume
 # it, and outputs are held to it with the hold uncertainty on top.
-set port_earliest 20
+set port_earliest 10
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
 # The ports stand for registers of the neighbouring units, whose clock comes
-# through a tree like this unit's own, so port delays are given against a
-# virtual clock whose source latency stands for that tree. It is 0 while the
-# clock is ideal, and the layout sets it to the arrival of the clock at this
-# unit's registers from the clock tree step on. Against an ideal port clock a
-# register with a late clock fails hold from an input that its neighbour
-# launches just as late.
-create_clock -name port_clock -period $clock_period
-set_clock_latency -source 0 [get_clocks port_clock]
+# through a tree like this unit's own, so port delays count from the arrival
+# of the clock at one register of the unit, the first that the timer lists.
+# Each corner takes that arrival from the tree as it is there. A virtual clock
+# has one latency for both corners, so its fast corner checks would start an
+# input with the earliest arrival and end an output with the latest, and every
+# port would need delay cells for the gap between the corners.
+set port_reference [lindex [all_registers -clock_pins] 0]
 
 set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 
@@ -34,10 +33,10 @@ set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 # every port, the reset included
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set port_max [expr {$clock_period * $port_max_fraction}]
-set_input_delay -clock port_clock -max $port_max $inputs
-set_input_delay -clock port_clock -min $port_earliest $inputs
-set_output_delay -clock port_clock -max $port_max [all_outputs]
-set_output_delay -clock port_clock -min [expr {-$port_earliest}] [all_outputs]
+set_input_delay -clock core_clock -reference_pin $port_reference -max $port_max $inputs
+set_input_delay -clock core_clock -reference_pin $port_reference -min $port_earliest $inputs
+set_output_delay -clock core_clock -reference_pin $port_reference -max $port_max [all_outputs]
+set_output_delay -clock core_clock -reference_pin $port_reference -min [expr {-$port_earliest}] [all_outputs]
 
 set_load 2.0 [all_outputs]
 
@@ -370,9 +369,9 @@ if {[dict exists $port_budgets $design]} {
       error "port budget names $port, which $design does not have"
     }
     if {[string match i_* $port]} {
-      set_input_delay -clock port_clock -max $boundary $pins
+      set_input_delay -clock core_clock -reference_pin $port_reference -max $boundary $pins
     } else {
-      set_output_delay -clock port_clock -max [expr {$boundary_end - $boundary}] $pins
+      set_output_delay -clock core_clock -reference_pin $port_reference -max [expr {$boundary_end - $boundary}] $pins
     }
   }
 }
