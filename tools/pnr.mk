@@ -13,11 +13,8 @@ GATE_SYNTH_THREADS ?= 3
 PNR_EQ_WALL ?= 1800
 LAYPNR = $(shell command -v laypnr)
 
-# The port clock of the constraints follows the arrival of the clock at the
-# run's registers (align_ports.tcl), because the ports stand for neighbours
-# with a tree like the run's own. The tree is held to 80 ps of skew, because
-# beside the leaf memories it reached 364 ps unbounded and then missed hold
-# from the ports.
+# The tree is held to 80 ps of skew, because beside the leaf memories it
+# reached 364 ps unbounded and then missed hold from the ports.
 PNR_CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 80
 FLOW_LIBS_REAL = $(realpath $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
 RTL_FILES = $(addprefix rtl/,$(shell sed -e 's://.*::' $(RTL_LIST)))
@@ -63,7 +60,7 @@ pnr-%: pnr-check-tools
 	  --findings $(PNR_DIR)/$*/eq/ref.findings $(RTL_FILES) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$*/eq/ref.log; echo "pnr $*: reference failed"; exit 1; }
 	@echo "pnr $*: layout"
-	@MAKEFLAGS= POST_FLOORPLAN_TCL=$(abspath tools/align_ports.tcl) CTS_ARGS="$(PNR_CTS_ARGS)" \
+	@MAKEFLAGS= CTS_ARGS="$(PNR_CTS_ARGS)" \
 	  $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_NUM_CORES) \
 	  PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v) \
