@@ -202,6 +202,31 @@ levels. With ``build_tree(..., deep=True)`` each split keeps in its
 largest child about the share of rules that lets every split level left take
 off an equal part, so the chain reaches its leaves only after split level 5.
 
+Assertions
+----------
+
+Every unit ends with concurrent assertions on its handshakes, queues and
+invariants, inside ```ifndef SYNTHESIS``, and every simulator run and coverage
+build has them on. Each is disabled while ``i_rst_n`` is low. A reset may last
+one cycle, so a check that reads more than one cycle must not compare a value
+sampled before a reset edge with one sampled after it. Three rules keep it so:
+
+* A check that reads earlier cycles (``$past``, ``$stable``, ``$rose``) is
+  qualified by the reset as sampled in each of them, ``$past(i_rst_n)`` up to
+  ``$past(i_rst_n, N)`` for a look back of N cycles. Where the same assertion
+  also holds a check of the current cycle alone, only the look back is
+  qualified.
+* A check whose consequent lies in a later cycle (``|=>``, ``##N``) has
+  ``i_rst_n`` in its antecedent.
+* A register kept only for checks is reset like control state.
+
+The second rule is needed although ``disable iff`` names the reset. The
+simulator evaluates the disable condition with current values, and the
+testbench raises ``i_rst_n`` in the time step of the reset edge, so an attempt
+that starts at that edge from values sampled before it would not be disabled.
+Outside the cycles that a check reads across a reset, every check is as strong
+as without the qualifier.
+
 Unit tests
 ----------
 

@@ -201,7 +201,8 @@ module sk_commit
       point_r.valid |-> response_r.valid && response_r.code == COMMIT_OK);
 
   a_response_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) response_r.valid |=> !response_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && response_r.valid |=> !response_r.valid);
 
   // a route commit carries no profile, mask or spill flag, so only its table acts on it
   a_route_request_form :

@@ -554,7 +554,7 @@ module sk_csr
       !o_csr_rvalid);
 
   a_no_write_before_apply :
-  assert property (commit_done |=> !(o_desc_write.valid || o_default_write.valid ||
+  assert property (i_rst_n && commit_done |=> !(o_desc_write.valid || o_default_write.valid ||
       o_fail_write.valid || o_commit_req.valid || o_bounds_write.valid || o_spill_load.valid ||
       o_spill_disarm.valid || o_inject || o_snap || o_route_select_write.valid ||
       o_next_hop_write.valid || o_fail_hop_write.valid || meter_start || o_meter_apply));

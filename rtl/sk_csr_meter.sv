@@ -174,7 +174,8 @@ module sk_csr_meter
   assert property (disable iff (!i_rst_n) i_cmd_start |-> !waiting_r);
 
   a_cmd_held :
-  assert property (disable iff (!i_rst_n) o_cmd.valid && !i_cmd_ready |=> o_cmd.valid && $stable(
+  assert property (disable iff (!i_rst_n)
+      i_rst_n && o_cmd.valid && !i_cmd_ready |=> o_cmd.valid && $stable(
       o_cmd
   ));
 

@@ -357,7 +357,7 @@ module sk_csr_read
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n); a_r_held :
-  assert property (o_csr_rvalid && !i_csr_rready |=> o_csr_rvalid && $stable(
+  assert property (i_rst_n && o_csr_rvalid && !i_csr_rready |=> o_csr_rvalid && $stable(
       o_csr_rdata
   ) && $stable(
       o_csr_rresp

@@ -331,7 +331,9 @@ module sk_csr_write
   assert property (o_csr_awready == o_csr_wready);
 
   a_b_held :
-  assert property (o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(o_csr_bresp));
+  assert property (i_rst_n && o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
+      o_csr_bresp
+  ));
 
   a_one_b_outstanding :
   assert property ($onehot0(
@@ -346,7 +348,7 @@ module sk_csr_write
   assert property (stats_wait |-> !o_csr_awready);
 
   a_snap_rule_held :
-  assert property (stats_wait_r |-> $stable(write_data_r));
+  assert property ($past(i_rst_n) && stats_wait_r |-> $stable(write_data_r));
 
   a_commit_rsp_expected :
   assert property (i_commit_rsp.valid |-> commit_wait_r);
@@ -359,20 +361,20 @@ module sk_csr_write
   assert property (meter_wait || apply_wait |-> !o_csr_awready);
 
   a_meter_data_held :
-  assert property (meter_wait_r || apply_wait_r |-> $stable(write_data_r));
+  assert property ($past(i_rst_n) && (meter_wait_r || apply_wait_r) |-> $stable(write_data_r));
 
   a_meter_done_expected :
   assert property (i_meter_done |-> meter_wait_r);
 
   a_apply_b_next :
-  assert property (o_apply |=> o_csr_bvalid && o_csr_bresp == RESP_OKAY);
+  assert property (i_rst_n && o_apply |=> o_csr_bvalid && o_csr_bresp == RESP_OKAY);
 
   a_apply_once :
-  assert property (o_apply |=> !apply_wait_r);
+  assert property (i_rst_n && o_apply |=> !apply_wait_r);
 
   // commits, with B at most 8 cycles after the handshake
   a_commit_b_in_time :
-  assert property (commit_start |-> ##[1:7] commit_done);
+  assert property (i_rst_n && commit_start |-> ##[1:7] commit_done);
 `endif
 
 endmodule

@@ -146,7 +146,8 @@ module sk_cut
       (i_line_address.bad_key || LEVEL != LEVEL_CUT1);
 
   a_index_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) passes |-> ##3 o_index == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && passes |-> ##3 o_index == $past(
       i_index, 3
   ));
 `endif

@@ -182,13 +182,21 @@ module sk_ecc
 
   a_disarm_on_taken :
   assert property (disable iff (!i_rst_n)
-      (i_inj_taken || i_meter_inj_taken) && !i_inject |=> !inj_arm_r.armed);
+      i_rst_n && (i_inj_taken || i_meter_inj_taken) && !i_inject |=> !inj_arm_r.armed);
 
   a_new_command_wins :
-  assert property (disable iff (!i_rst_n) i_inject |=> inj_arm_r.armed == $past(i_inject_arm));
+  assert property (disable iff (!i_rst_n) i_rst_n && i_inject |=> inj_arm_r.armed == $past(
+      i_inject_arm
+  ));
 
   a_arm_only_by_command :
-  assert property (disable iff (!i_rst_n) !$past(i_inject) |-> !$rose(inj_arm_r.armed));
+  assert property (disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_inject
+  ) |-> !$rose(
+      inj_arm_r.armed
+  ));
 
   a_inject_lane :
   assert property (disable iff (!i_rst_n) 32'(inj_arm_r.lane) < LANES);

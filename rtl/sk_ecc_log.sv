@@ -375,7 +375,9 @@ module sk_ecc_log
       (|uncorrectable_valid) |-> (|(pick & uncorrectable_valid)));
 
   a_repair_from_key_read :
-  assert property (disable iff (!i_rst_n) o_repair_valid |-> $past(
+  assert property (disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_repair_valid |-> $past(
       winner_corrected && !winner_scrub_r && !winner_meter_r
   ));
 
@@ -386,7 +388,7 @@ module sk_ecc_log
   end
 
   a_every_report_accounted :
-  assert property (disable iff (!i_rst_n) (|report_valid_r) |=> 32'(lost_r) + 1 == $past(
+  assert property (disable iff (!i_rst_n) i_rst_n && (|report_valid_r) |=> 32'(lost_r) + 1 == $past(
       32'($countones(report_valid_r)) + 32'(clashes)
   ));
 `endif

@@ -504,29 +504,44 @@ module sk_ecc_mem #(
   end
 
   a_landed_after_write :
-  assert property (disable iff (!i_rst_n) o_mnt_status.landed |-> $past(free && image_valid));
+  assert property (disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_mnt_status.landed |-> $past(
+      free && image_valid
+  ));
 
   a_outcome_after_read :
   assert property (disable iff (!i_rst_n)
-      o_mnt_status.scrub_corrected || o_mnt_status.scrub_uncorrectable |-> $past(
+      o_mnt_status.scrub_corrected || o_mnt_status.scrub_uncorrectable |->
+      !(o_mnt_status.scrub_corrected && o_mnt_status.scrub_uncorrectable) &&
+      (!$past(
+      i_rst_n
+  ) || !$past(
+      i_rst_n, 2
+  ) || $past(
       read_grant, 2
-  ) && !(o_mnt_status.scrub_corrected && o_mnt_status.scrub_uncorrectable));
+  )));
 
   a_freed_after_entry :
-  assert property (disable iff (!i_rst_n) o_mnt_status.scrub_freed |-> $past(
+  assert property (disable iff (!i_rst_n) o_mnt_status.scrub_freed |->
+      scrub_state_r == SCRUB_IDLE && (!$past(
+      i_rst_n
+  ) || $past(
       scrub_state_r != SCRUB_IDLE
-  ) && scrub_state_r == SCRUB_IDLE);
+  )));
 
   a_uncorrectable_freed :
   assert property (disable iff (!i_rst_n)
       o_mnt_status.scrub_uncorrectable |-> o_mnt_status.scrub_freed);
 
   a_no_write_back_after_uncorrectable :
-  assert property (disable iff (!i_rst_n) outcome_valid && (|read_uncorrectable) |=>
+  assert property (disable iff (!i_rst_n) i_rst_n && outcome_valid && (|read_uncorrectable) |=>
       scrub_state_r == SCRUB_IDLE);
 
   a_write_back_after_corrected :
-  assert property (disable iff (!i_rst_n) scrub_state_r == SCRUB_WRITE |-> $past(
+  assert property (disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && scrub_state_r == SCRUB_WRITE |-> $past(
       scrub_state_r == SCRUB_WRITE || outcome_corrected
   ));
 
@@ -534,7 +549,7 @@ module sk_ecc_mem #(
   assert property (disable iff (!i_rst_n) scrub_passed_r <= sk_pkg::SCRUB_TURN);
 
   a_init_done_held :
-  assert property (disable iff (!i_rst_n) o_init_done |=> o_init_done);
+  assert property (disable iff (!i_rst_n) i_rst_n && o_init_done |=> o_init_done);
 
   // the flops of the next access follow the grants exactly
   a_scrub_turn_next :

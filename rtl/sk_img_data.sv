@@ -216,7 +216,7 @@ module sk_img_data
 `ifndef SYNTHESIS
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_img_wvalid && !o_img_wready |=> i_img_wvalid &&
+      i_rst_n && i_img_wvalid && !o_img_wready |=> i_img_wvalid &&
       $stable(
       {i_img_wdata, i_img_wstrb, i_img_wlast}
   ));

@@ -560,26 +560,26 @@ module sk_img_write
   // handshake rules on the channels
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_img_awvalid && !o_img_awready |=> i_img_awvalid &&
+      i_rst_n && i_img_awvalid && !o_img_awready |=> i_img_awvalid &&
       $stable(
       {i_img_awid, i_img_awaddr, i_img_awlen, i_img_awsize, i_img_awburst}
   ));
 
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_img_arvalid && !o_img_arready |=> i_img_arvalid && $stable(
+      i_rst_n && i_img_arvalid && !o_img_arready |=> i_img_arvalid && $stable(
       {i_img_arid, i_img_arlen}
   ));
 
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_img_bvalid && !i_img_bready |=> o_img_bvalid && $stable(
+      i_rst_n && o_img_bvalid && !i_img_bready |=> o_img_bvalid && $stable(
       {o_img_bid, o_img_bresp}
   ));
 
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_img_rvalid && !i_img_rready |=> o_img_rvalid &&
+      i_rst_n && o_img_rvalid && !i_img_rready |=> o_img_rvalid &&
       $stable(
       {o_img_rid, o_img_rresp, o_img_rlast}
   ));

@@ -127,7 +127,7 @@ module sk_ingress
 
   a_empty_beat_no_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && !beat_has_key |=> credit_r == $past(
+      i_rst_n && accept && !beat_has_key |=> credit_r == $past(
       credit_r
   ) - CREDIT_W'($past(
       i_res_pop
@@ -139,7 +139,11 @@ module sk_ingress
   )) && 32'(o_keys_accepted) <= LANES);
 
   a_stage1_from_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid1_r != '0 |-> $past(accept));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && valid1_r != '0 |-> $past(
+      accept
+  ));
 `endif
 
 endmodule

@@ -143,7 +143,9 @@ module sk_lane
 
 `ifndef SYNTHESIS
   a_root_follows_normalize :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_root_line.valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> i_root_line.valid == $past(
       o_line.valid
   ));
 

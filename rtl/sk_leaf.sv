@@ -192,14 +192,14 @@ module sk_leaf
 
   a_same_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      |column_read |-> ##2 i_line_match.valid && !i_line_match.bad_key);
+      i_rst_n && (|column_read) |-> ##2 i_line_match.valid && !i_line_match.bad_key);
 
   a_error_stops_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_error && i_line_address.valid |-> i_pointer.level == LEVEL_NONE);
 
   a_next_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_next |=> act);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && act_next |=> act);
 
   a_read_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
@@ -208,10 +208,20 @@ module sk_leaf
 
   a_error_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_error |-> ##5 o_result.uncorrectable && !o_result.hit);
+      i_rst_n && i_error |-> ##5 o_result.uncorrectable && !o_result.hit);
 
   a_hit_needs_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result.hit |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && $past(
+      i_rst_n, 3
+  ) && $past(
+      i_rst_n, 4
+  ) && $past(
+      i_rst_n, 5
+  ) && o_result.hit |-> $past(
       |column_read, 5
   ) && $past(
       act, 5

@@ -89,7 +89,7 @@ module sk_leaf_best
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(winner_r));
 
   a_winner_when_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|hit) |=> (|winner_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && (|hit) |=> (|winner_r));
 
   a_hit_or_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -98,7 +98,7 @@ module sk_leaf_best
   for (genvar column = 0; column < LEAF_SIZE; column++) begin : g_best_check
     a_best_not_beaten :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        hit[column] && !i_error |-> ##2 o_result.hit &&
+        i_rst_n && hit[column] && !i_error |-> ##2 o_result.hit &&
         ({o_result.prio, o_result.rule_id} <= $past(
         order[column], 2
     )));

@@ -523,10 +523,16 @@ module sk_merge
       action_read |-> i_line[STAGE_ACTION].valid && !i_line[STAGE_ACTION].bad_key);
 
   a_events_with_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.result == $past(o_push));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_events.result == $past(
+      o_push
+  ));
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       o_push
   ) |-> $onehot(
       {o_events.hit, o_events.miss, o_events.uncorrectable, o_events.bad_key}
@@ -537,21 +543,33 @@ module sk_merge
       o_push && o_result.hit |-> !o_result.err_bad_key && !o_result.err_uncorrectable);
 
   a_stats_on_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stats.valid == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_stats.valid == $past(
       o_push && o_result.hit
   ));
 
   a_report_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> $past(read35_r, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_report.valid |-> $past(
+      read35_r, 2
+  ));
 
   a_mnt_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mnt_entry_nxt |-> ##2 mnt_slot_r == $past(
+      i_rst_n && mnt_entry_nxt |-> ##2 mnt_slot_r == $past(
       i_mnt_cmd, 2
   ));
 
   a_mnt_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mnt_slot_r.valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && mnt_slot_r.valid |-> $past(
       mnt_entry_nxt, 2
   ));
 
@@ -561,7 +579,10 @@ module sk_merge
 
   mnt_status_t slot_status_r;
 
-  always_ff @(posedge i_clk) slot_status_r <= mnt_status;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slot_status_r <= '0;
+    else slot_status_r <= mnt_status;
+  end
 
   a_status_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_status == slot_status_r);
@@ -592,19 +613,24 @@ module sk_merge
 
   a_route_events_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       o_push
   ) |-> $onehot(
       {o_events.route_hit, o_events.route_miss, o_events.uncorrectable, o_events.bad_key}
   ));
 
   a_route_events_with_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_events.route_hit || o_events.route_miss |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (o_events.route_hit || o_events.route_miss) |-> $past(
       o_push
   ));
 
   a_route_hit_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.route_hit == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_events.route_hit == $past(
       o_push && o_route.route_hit
   ));
 
@@ -622,9 +648,15 @@ module sk_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) action_read |-> o_meter_req.valid);
 
   a_meter_class_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_meter_class.metered |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_meter_class.metered |-> o_meter_class.rate_class != '0 &&
+      (!$past(
+      i_rst_n
+  ) || !$past(
+      i_rst_n, 2
+  ) || $past(
       o_meter_req.valid, 2
-  ) && o_meter_class.rate_class != '0);
+  )));
 
   a_meter_class_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -655,12 +687,16 @@ module sk_merge
   a_color_events :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_events.green, o_events.yellow, o_events.red}
-  ) && (o_events.green || o_events.yellow || o_events.red) == $past(
+  ) && (!$past(
+      i_rst_n
+  ) || (o_events.green || o_events.yellow || o_events.red) == $past(
       o_push && o_meter.metered
-  ));
+  )));
 
   a_red_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.red == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_events.red == $past(
       o_push && o_meter.metered && o_meter.color == COLOR_RED
   ));
 `endif

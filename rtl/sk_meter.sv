@@ -763,8 +763,15 @@ module sk_meter
   meter_row_t swept_row;
 
   always_ff @(posedge i_clk) begin
-    place_peak_clock_r   <= o_peak_clock;
-    place_commit_clock_r <= o_commit_clock;
+    for (int k = 0; k < METER_PROFILES; k++) begin
+      if (!i_rst_n) begin
+        place_peak_clock_r[k]   <= '0;
+        place_commit_clock_r[k] <= '0;
+      end else begin
+        place_peak_clock_r[k]   <= o_peak_clock[k];
+        place_commit_clock_r[k] <= o_commit_clock[k];
+      end
+    end
   end
 
   function automatic logic [METER_W-1:0] swept(logic [METER_W-1:0] finish,
@@ -804,7 +811,8 @@ module sk_meter
   assert property (disable iff (!i_rst_n) &lane_class_valid);
 
   a_command_held :
-  assert property (disable iff (!i_rst_n) i_cmd.valid && !o_cmd_ready |=> i_cmd.valid && $stable(
+  assert property (disable iff (!i_rst_n)
+      i_rst_n && i_cmd.valid && !o_cmd_ready |=> i_cmd.valid && $stable(
       i_cmd
   ));
 
@@ -830,8 +838,15 @@ module sk_meter
   logic [RULE_BITS-1:0] rule_before_r[METER_REPAIRS];
 
   always_ff @(posedge i_clk) begin
-    held_before_r <= repair_held;
-    rule_before_r <= repair_rule;
+    for (int entry = 0; entry < METER_REPAIRS; entry++) begin
+      if (!i_rst_n) begin
+        held_before_r[entry] <= 1'b0;
+        rule_before_r[entry] <= '0;
+      end else begin
+        held_before_r[entry] <= repair_held[entry];
+        rule_before_r[entry] <= repair_rule[entry];
+      end
+    end
   end
 
   for (genvar entry = 0; entry < METER_REPAIRS; entry++) begin : g_entry_check
@@ -865,9 +880,13 @@ module sk_meter
     assert property (disable iff (!i_rst_n) lane_current[lane]);
 
     a_response_from_meter :
-    assert property (disable iff (!i_rst_n) o_rsp[lane] != '0 |-> $past(
+    assert property (disable iff (!i_rst_n)
+        o_rsp[lane] != '0 |-> o_rsp[lane].color != color_e'(2'd3) &&
+        (!$past(
+        i_rst_n
+    ) || $past(
         loop_metered_r[lane]
-    ) && o_rsp[lane].color != color_e'(2'd3));
+    )));
   end
 `endif
 

@@ -194,7 +194,8 @@ module sk_meter_issue
   endclocking
 
   a_command_held :
-  assert property (disable iff (!i_rst_n) i_cmd.valid && !o_cmd_ready |=> i_cmd.valid && $stable(
+  assert property (disable iff (!i_rst_n)
+      i_rst_n && i_cmd.valid && !o_cmd_ready |=> i_cmd.valid && $stable(
       i_cmd
   ));
 
@@ -216,7 +217,8 @@ module sk_meter_issue
   end
 
   a_command_turn :
-  assert property (disable iff (!i_rst_n) o_sweep_go && command_waiting_r |=> !o_sweep_go ||
+  assert property (disable iff (!i_rst_n)
+      i_rst_n && o_sweep_go && command_waiting_r |=> !o_sweep_go ||
       !command_waiting_r);
 `endif
 

@@ -214,10 +214,17 @@ module sk_meter_mem
     logic write_r;
 
     always_ff @(posedge i_clk) begin
-      read_r <= i_read[READER];
-      write_r <= g_bank[bank].write_nxt;
-      read_rule_r <= i_read_rule[READER];
-      write_rule_r <= g_bank[bank].write_rule_nxt;
+      if (!i_rst_n) begin
+        read_r <= 1'b0;
+        write_r <= 1'b0;
+        read_rule_r <= '0;
+        write_rule_r <= '0;
+      end else begin
+        read_r <= i_read[READER];
+        write_r <= g_bank[bank].write_nxt;
+        read_rule_r <= i_read_rule[READER];
+        write_rule_r <= g_bank[bank].write_rule_nxt;
+      end
     end
 
     for (genvar group = 0; group < GROUPS; group++) begin : g_group_check

@@ -166,10 +166,10 @@ module sk_meter_profiles
   assert property (disable iff (!i_rst_n) i_apply |-> o_apply_ready);
 
   a_apply_hold :
-  assert property (disable iff (!i_rst_n) i_apply |=> !o_apply_ready [* APPLY_HOLD]);
+  assert property (disable iff (!i_rst_n) i_rst_n && i_apply |=> !o_apply_ready [* APPLY_HOLD]);
 
   a_load_once :
-  assert property (disable iff (!i_rst_n) i_apply |-> ##(STAGE_SELECT) load);
+  assert property (disable iff (!i_rst_n) i_rst_n && i_apply |-> ##(STAGE_SELECT) load);
 
   a_profile_zero :
   assert property (disable iff (!i_rst_n) current_r[0] == '0);
@@ -180,8 +180,13 @@ module sk_meter_profiles
     logic [METER_W-1:0] commit_next_r;
 
     always_ff @(posedge i_clk) begin
-      peak_next_r   <= peak_next[k];
-      commit_next_r <= commit_next[k];
+      if (!i_rst_n) begin
+        peak_next_r   <= '0;
+        commit_next_r <= '0;
+      end else begin
+        peak_next_r   <= peak_next[k];
+        commit_next_r <= commit_next[k];
+      end
     end
 
     a_next_clock :

@@ -290,13 +290,13 @@ module sk_mnt_head
 
   a_row_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row.valid && !o_row_ready |=> i_row.valid && $stable(
+      i_rst_n && i_row.valid && !o_row_ready |=> i_row.valid && $stable(
       i_row
   ));
 
   a_scrub_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_scrub_cmd.valid && !o_scrub_ready |=> i_scrub_cmd.valid && $stable(
+      i_rst_n && i_scrub_cmd.valid && !o_scrub_ready |=> i_scrub_cmd.valid && $stable(
       i_scrub_cmd
   ));
 `endif

@@ -33,7 +33,9 @@ module sk_mnt_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> i_cmd.valid);
 
   a_stage_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> o_cmd == $past(i_cmd));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_take |=> o_cmd == $past(
+      i_cmd
+  ));
 `endif
 
 endmodule

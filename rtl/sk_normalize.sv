@@ -60,10 +60,11 @@ module sk_normalize
 `ifndef SYNTHESIS
   a_bad_keep_is_bad_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_key.valid && i_key.bad_keep |=> o_line.valid && o_line.bad_key);
+      i_rst_n && i_key.valid && i_key.bad_keep |=> o_line.valid && o_line.bad_key);
 
   a_tag_as_received :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_key.valid |=> o_line.key.tag == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_key.valid |=> o_line.key.tag == $past(
       i_key.key.tag
   ));
 `endif

@@ -148,11 +148,11 @@ module sk_resq
 
   a_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_res_tvalid && !i_res_tready |=> o_res_tvalid);
+      i_rst_n && o_res_tvalid && !i_res_tready |=> o_res_tvalid);
 
   a_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_res_tvalid && !i_res_tready |=> $stable(
+      i_rst_n && o_res_tvalid && !i_res_tready |=> $stable(
       o_res_tdata
   ) && $stable(
       o_res_tuser
@@ -160,7 +160,7 @@ module sk_resq
 
   a_keep_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_res_tvalid && !i_res_tready |=> $stable(
+      i_rst_n && o_res_tvalid && !i_res_tready |=> $stable(
       o_res_tkeep
   ));
 

@@ -501,10 +501,16 @@ module sk_root
 
 `ifndef SYNTHESIS
   a_apply_follows_point :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_apply == $past(i_commit_point));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> i_commit_apply == $past(
+      i_commit_point
+  ));
 
   a_fail_write_lags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       i_rst_n, 2
   ) && $past(
       i_fail_write.valid, 2
@@ -551,6 +557,8 @@ module sk_root
 
   a_fail_hop_lags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       i_rst_n, 2
   ) && $past(
       i_fail_hop_write.valid, 2
@@ -633,10 +641,17 @@ module sk_root
     logic [EPOCH_W-1:0] sample_epoch_r;
 
     always_ff @(posedge i_clk) begin
-      sample_check_r <= i_rst_n && g_lane[lane].sample_lookup;
-      reference_route_r <= reference_route;
-      reference_last_r <= reference_last;
-      sample_epoch_r <= root_epoch_r;
+      if (!i_rst_n) begin
+        sample_check_r <= 1'b0;
+        reference_route_r <= 1'b0;
+        reference_last_r <= '0;
+        sample_epoch_r <= '0;
+      end else begin
+        sample_check_r <= g_lane[lane].sample_lookup;
+        reference_route_r <= reference_route;
+        reference_last_r <= reference_last;
+        sample_epoch_r <= root_epoch_r;
+      end
     end
 
     // banks never written hold unknown fields, so only a valid descriptor is compared whole

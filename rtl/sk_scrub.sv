@@ -363,9 +363,12 @@ module sk_scrub
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           (held_corrected_r | held_uncorrectable_r) != '0 |->
           i_mnt_status[index].scrub_corrected == '0 &&
-          i_mnt_status[index].scrub_uncorrectable == '0 && !taken[index] && !$past(
+          i_mnt_status[index].scrub_uncorrectable == '0 && !taken[index] &&
+          (!$past(
+          i_rst_n
+      ) || !$past(
           taken[index]
-      ));
+      )));
 
       // with one copy the outcome and the free come together
       if (LANES == 1) begin : g_single_frees
@@ -413,7 +416,8 @@ module sk_scrub
   assert property (disable iff (!i_rst_n) cmd_valid_r |-> cmd_select_r[cmd_mem_id_r]);
 
   a_command_held :
-  assert property (disable iff (!i_rst_n) cmd_valid_r && !i_scrub_ready |=> cmd_valid_r && $stable(
+  assert property (disable iff (!i_rst_n)
+      i_rst_n && cmd_valid_r && !i_scrub_ready |=> cmd_valid_r && $stable(
       cmd_mem_id_r
   ) && $stable(
       cmd_row_r
@@ -433,13 +437,21 @@ module sk_scrub
   ));
 
   a_round_rows_held :
-  assert property (disable iff (!i_rst_n) round_active_r && !round_done |=> $stable(row_r));
+  assert property (disable iff (!i_rst_n) i_rst_n && round_active_r && !round_done |=> $stable(
+      row_r
+  ));
 
   a_round_one_each :
   assert property (disable iff (!i_rst_n) round_start |-> pending_r == '0);
 
   a_passes_on_wrap :
-  assert property (disable iff (!i_rst_n) passes_r != $past(passes_r) |-> $past(row_r == '0));
+  assert property (disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && passes_r != $past(
+      passes_r
+  ) |-> $past(
+      row_r == '0
+  ));
 `endif
 
 endmodule

@@ -436,7 +436,9 @@ module sk_spill
   end
 
   a_apply_follows_point :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_apply.valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_commit_apply.valid |-> $past(
       i_commit_point.valid
   ) && i_commit_apply == $past(
       i_commit_point

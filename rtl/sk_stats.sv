@@ -534,8 +534,13 @@ module sk_stats
     end
 
     always_ff @(posedge i_clk) begin
-      if (g_lane[lane].issue) expected1_r <= shadow_r[g_lane[lane].issue_rule];
-      if (g_lane[lane].s1_valid_r) expected2_r <= expected1_r;
+      if (!i_rst_n) begin
+        expected1_r <= '0;
+        expected2_r <= '0;
+      end else begin
+        if (g_lane[lane].issue) expected1_r <= shadow_r[g_lane[lane].issue_rule];
+        if (g_lane[lane].s1_valid_r) expected2_r <= expected1_r;
+      end
     end
 
     assign forward_ok[lane] = !g_lane[lane].s2_valid_r || g_lane[lane].current == expected2_r;
@@ -568,7 +573,9 @@ module sk_stats
   // the lanes' rows added up, each sum at most its maximum, a flag set by any lane or by a
   // sum past the maximum
   always_ff @(posedge i_clk) begin
-    if (issue_snap) begin
+    if (!i_rst_n) begin
+      expected_snap_r <= '0;
+    end else if (issue_snap) begin
       longint unsigned packets;
       longint unsigned bytes;
       logic [FLAGS_W-1:0] flags;
@@ -624,11 +631,11 @@ module sk_stats
   assert property (disable iff (!i_rst_n) &forward_ok);
 
   a_snapshot_counts :
-  assert property (disable iff (!i_rst_n) snap_done |=> o_snap_valid && {
+  assert property (disable iff (!i_rst_n) i_rst_n && snap_done |=> o_snap_valid && {
       o_snap_flags, o_snap_bytes, o_snap_packets} == expected_snap_r);
 
   a_init_done_held :
-  assert property (disable iff (!i_rst_n) o_init_done |=> o_init_done);
+  assert property (disable iff (!i_rst_n) i_rst_n && o_init_done |=> o_init_done);
 `endif
 
 endmodule

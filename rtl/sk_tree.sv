@@ -270,8 +270,8 @@ module sk_tree
 
   a_miss_without_root :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line[STAGE_CUT0].valid && !i_desc.valid |-> ##(STAGE_MERGE - STAGE_CUT0) !o_result.hit &&
-      !o_result.uncorrectable);
+      i_rst_n && i_line[STAGE_CUT0].valid && !i_desc.valid |->
+      ##(STAGE_MERGE - STAGE_CUT0) !o_result.hit && !o_result.uncorrectable);
 
   a_reads_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -290,22 +290,34 @@ module sk_tree
       mnt_own |-> 32'(i_mnt_cmd.mem_id[LOCAL_W-1:0]) < LOCAL_END);
 
   a_mnt_front_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_front |-> ##2 mnt_front_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && own_front |-> ##2 mnt_front_r == $past(
       i_mnt_cmd, 2
   ) && !mnt_back_r.valid);
 
   a_mnt_back_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_back |-> ##2 mnt_back_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && own_back |-> ##2 mnt_back_r == $past(
       i_mnt_cmd, 2
   ) && !mnt_front_r.valid);
 
   a_mnt_front_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mnt_front_r.valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && mnt_front_r.valid |-> $past(
       own_front, 2
   ));
 
   a_mnt_back_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mnt_back_r.valid |-> $past(own_back, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && mnt_back_r.valid |-> $past(
+      own_back, 2
+  ));
 
   for (genvar local_index = 0; local_index < TREE_MEMS; local_index++) begin : g_status_check
     if (local_index < LOCAL_END) begin : g_present
@@ -313,7 +325,10 @@ module sk_tree
       // driven from another module's register after that register changed
       mnt_status_t slot_status_r;
 
-      always_ff @(posedge i_clk) slot_status_r <= mnt_status[local_index];
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) slot_status_r <= '0;
+        else slot_status_r <= mnt_status[local_index];
+      end
 
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           o_mnt_status[local_index] == slot_status_r);

@@ -152,27 +152,28 @@ module sk_tree_level
 
   a_same_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act |-> ##2 i_line_decode.valid && !i_line_decode.bad_key);
+      i_rst_n && act |-> ##2 i_line_decode.valid && !i_line_decode.bad_key);
 
   a_error_stops_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_error && i_line_address.valid |-> i_pointer.level == LEVEL_NONE);
 
   a_error_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_error |-> ##3 o_error);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_error |-> ##3 o_error);
 
   a_pass_through :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_line_address.valid && !act && !i_error |-> ##3 !o_error && o_pointer == $past(
+      i_rst_n && i_line_address.valid && !act && !i_error |-> ##3 !o_error && o_pointer == $past(
       i_pointer, 3
   ));
 
   a_uncorrectable_ends_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_decode_r && uncorrectable_decode_r |=> o_error && o_pointer.level == LEVEL_NONE);
+      i_rst_n && act_decode_r && uncorrectable_decode_r |=>
+      o_error && o_pointer.level == LEVEL_NONE);
 
   a_next_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_next |=> act);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && act_next |=> act);
 
   a_report_on_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> act_decode_r);

@@ -90,7 +90,11 @@ module sk_tree_mem
 
 `ifndef SYNTHESIS
   a_report_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> $past(read_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_report.valid |-> $past(
+      read_r
+  ));
 
   a_mnt_row_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

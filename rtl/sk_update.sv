@@ -256,15 +256,15 @@ module sk_update
 `ifndef SYNTHESIS
   a_commit_response_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_req.valid |-> ##[1:6] o_commit_rsp.valid);
+      i_rst_n && i_commit_req.valid |-> ##[1:6] o_commit_rsp.valid);
 
   a_apply_follows_point :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_commit_point.valid |=> o_commit_apply.valid && o_commit_apply.epoch == o_epoch);
+      i_rst_n && o_commit_point.valid |=> o_commit_apply.valid && o_commit_apply.epoch == o_epoch);
 
   a_bounds_done_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bounds_write.valid |-> ##[1:4] o_bounds_done);
+      i_rst_n && i_bounds_write.valid |-> ##[1:4] o_bounds_done);
 
   a_no_ready_before_init :
   assert property (@(posedge i_clk) !i_init_done |-> !o_img_awready && !o_img_arready);

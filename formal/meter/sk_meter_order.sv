@@ -514,7 +514,7 @@ module sk_meter_order
 
   a_apply_quiet :
   assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
-      i_apply |=> !o_apply_ready [* APPLY_DELAY - 1]);
+      i_rst_n && i_apply |=> !o_apply_ready [* APPLY_DELAY - 1]);
 `endif
 
 endmodule

@@ -615,7 +615,7 @@ module sk_reclaim_fv
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
     a_free_in_time :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state[0][r] == REGION_ACTIVE ##1 state[0][r] == REGION_RETIRING |->
+        i_rst_n && state[0][r] == REGION_ACTIVE ##1 state[0][r] == REGION_RETIRING |->
         ##[1:LATENCY] state[0][r] == REGION_FREE);
   end
 

@@ -247,7 +247,7 @@ module sk_stats_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap |-> !snap_busy);
 
   a_watch_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(i_watch));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> $stable(i_watch));
 
   for (genvar rule = 0; rule < RULES; rule++) begin : g_rule
     logic rule_snap;
