@@ -527,6 +527,15 @@ testbench ends a test at its first error.
      - Reset in mid-traffic, in mid-update and while idle, each followed by
        an access on every port in the first cycle after reset. After the
        idle reset a tree is loaded again and keys are checked.
+   * - ``top_reset_one_cycle``
+     - Resets of exactly one cycle while idle, with keys in flight, and 1, 2, 3
+       and 4 cycles after the B of a commit whose profile has keys running,
+       each followed by an access on every port in the first cycle after it.
+       Keys sent before anything is loaded again get the reset default and
+       fail actions and no spill hit, and the event counters, region states,
+       bounds, spill entry state and actions show nothing from before the
+       reset. The trees, actions and spill entry are then loaded again and
+       keys are checked.
    * - ``top_random_init``
      - ``top_lookup_ipv4`` started from a random state of every flop.
    * - ``top_ecc_hot_row``
@@ -767,6 +776,8 @@ entries. They read nothing below the ports except the statistics RAMs of
        of lane 0's. Afterwards the slots of the burst, committed as trees
        without being written again, must match nothing in either lane. A tree
        is then written over the same rows and read by keys in both lanes.
+   * - ``top_lanes_reset_one_cycle``
+     - ``top_reset_one_cycle`` with keys in both lanes of every beat.
 
 The image rate is measured at the image port, as the difference in burst
 duration between 64-row and 16-row bursts, so the fixed delays of the head and

@@ -33,11 +33,11 @@ COVERAGE_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k
 # tests left in reach every point that the one-lane tests below reached on their
 # own models. The two-lane tests below were measured on the shared model only.
 COVERAGE_ON_TWO_TREES := top_gate_lookup top_image_commit_race top_repair_race top_reset \
-	top_route_commit_order top_spill_tie
+	top_reset_one_cycle top_route_commit_order top_spill_tie
 $(foreach t,$(COVERAGE_ON_TWO_TREES),$(eval $(t)_COVERAGE_PARAMS = $$(TOP_TWO_TREES)))
 top_deep_errors_COVERAGE_PARAMS = $(DEEP_LEAF4)
 COVERAGE_ON_LANES_TWO_TREES := top_lanes_patterns top_lanes_ecc top_lanes_image_rate \
-	top_lanes_stats_after_reset top_lanes_reset_burst sweep_lanes_t1_l8_r2k_s16_p4 \
+	top_lanes_stats_after_reset top_lanes_reset_burst top_lanes_reset_one_cycle sweep_lanes_t1_l8_r2k_s16_p4 \
 	sweep_lanes_t2_l4_r1k_s32_p16 sweep_lanes_t4_l8_r2k_s16_p4 sweep_lanes_stats_t2_l8_r1k_s64_p64
 $(foreach t,$(COVERAGE_ON_LANES_TWO_TREES),$(eval $(t)_COVERAGE_PARAMS = $$(LANES_TWO_TREES)))
 

@@ -37,6 +37,7 @@ $(eval $(call top_test,top_spill_two_profiles,test_spill_two_profiles,$(TOP_SMAL
 # back-pressure and reset
 $(eval $(call top_test,top_backpressure,test_backpressure,$(TOP_SMALL)))
 $(eval $(call top_test,top_reset,test_reset,$(TOP_SMALL)))
+$(eval $(call top_test,top_reset_one_cycle,test_reset_one_cycle,$(TOP_SMALL)))
 
 # SIM_RANDOM_INIT (from the simulator include) starts a module from random state;
 # without it the run is pointed at a module that does not exist, so it fails

@@ -46,4 +46,5 @@ $(eval $(call lanes_test,top_lanes_stats_after_reset,test_lanes_stats_after_rese
 # the last free region and resets
 $(eval $(call lanes_test,top_lanes_last_region_reset,test_lanes_last_region_reset,$(LANES_TWO_REGIONS),110))
 $(eval $(call lanes_test,top_lanes_reset_burst,test_lanes_reset_burst,$(LANES_SMALL),111))
+$(eval $(call lanes_test,top_lanes_reset_one_cycle,test_reset_one_cycle,$(LANES_SMALL),117))
 

@@ -16,14 +16,17 @@ IRQ_MASK = regs.INT_IMAGE_ERROR
 CSR_TAKE_LIMIT = 1
 
 
-async def reset_with_access(test):
-    """Resets the block, then offers a transfer on every port in the first cycle
-    after reset and checks how each is answered."""
+async def reset_with_access(test, cycles=RESET_CYCLES, at_edge=False):
+    """Resets the block for ``cycles`` cycles, then offers a transfer on every port
+    in the first cycle after reset and checks how each is answered. A caller that
+    has just seen a rising edge passes ``at_edge``, so that reset is sampled low
+    at the next edge."""
     dut = test.dut
     key_waiting = dut.key_tvalid.value == 1
-    await RisingEdge(dut.clk)
+    if not at_edge:
+        await RisingEdge(dut.clk)
     dut.rst_n.value = 0
-    await wait_cycles(dut, RESET_CYCLES)
+    await wait_cycles(dut, cycles)
 
     # accesses on every port in the first cycle after reset
     test.env.results.ready.pattern = always_ready
