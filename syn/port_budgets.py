@@ -149,7 +149,7 @@ def read_table(sdc):
     return table
 
 
-def read_timing(folder, module, applied):
+def read_timing(folder, module, applied, end):
     """Per port bus: out arrival, in need and through delays, in ps."""
     arrival, need, through = {}, {}, collections.defaultdict(dict)
     path = os.path.join(folder, "ports.tsv")
@@ -164,7 +164,7 @@ def read_timing(folder, module, applied):
         if kind == "out":
             arrival[bus] = applied(module, bus) - slack
         elif kind == "in":
-            need[bus] = applied.end - applied(module, bus) - slack
+            need[bus] = end - applied(module, bus) - slack
         elif kind == "through":
             through[bus][to] = applied(module, to) - applied(module, bus) - slack
         else:
@@ -194,7 +194,6 @@ def main():
         if (module, bus) in table:
             return table[module, bus]
         return port_max if bus.startswith("i_") else end - port_max
-    applied.end = end
 
     # worst delay of each unit port over the runs of its module
     arrival, need, through = {}, {}, {}
@@ -202,7 +201,7 @@ def main():
     for entry in args.run:
         run, module = entry.split(":")
         modules.add(module)
-        run_arrival, run_need, run_through = read_timing(os.path.join(args.timing, run), module, applied)
+        run_arrival, run_need, run_through = read_timing(os.path.join(args.timing, run), module, applied, end)
         for bus, delay in run_arrival.items():
             arrival[module, bus] = max(delay, arrival.get((module, bus), 0.0))
         for bus, delay in run_need.items():
