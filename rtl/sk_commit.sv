@@ -15,13 +15,14 @@ module sk_commit
     input logic i_query_route_enabled,
 
     input region_state_e i_state[TREES][REGIONS],
-    input logic [TREES-1:0][REGIONS-1:0] i_pending,
+    output logic [REGION_W-1:0] o_query_region[TREES],
+    input logic [TREES-1:0] i_query_pending,
     output logic o_evaluate,
 
     output logic [TREES-1:0] o_activate,
-    output logic [REGION_W-1:0] o_activate_region[TREES],
+    output logic [TREES-1:0][REGIONS-1:0] o_activate_select,
     output logic [TREES-1:0] o_retire,
-    output logic [REGION_W-1:0] o_retire_region[TREES],
+    output logic [TREES-1:0][REGIONS-1:0] o_retire_select,
 
     output commit_rsp_t o_commit_rsp,
     output commit_evt_t o_commit_point,
@@ -39,6 +40,11 @@ module sk_commit
   logic bad_table_r;
   logic [MAX_TREES-1:0] check_mask_r;
   desc_state_t query_r[TREES];
+  // The regions named by each tree are decoded as the descriptor states are
+  // sampled, so the evaluation and the region table select a region's state
+  // and pending bit from flops rather than through a decode of the region number.
+  logic [TREES-1:0][REGIONS-1:0] shadow_select_r;
+  logic [TREES-1:0][REGIONS-1:0] active_select_r;
   logic route_enabled_r;
   commit_rsp_t response_r;
   commit_evt_t point_r;
@@ -66,6 +72,8 @@ module sk_commit
       check_mask_r <= '0;
       for (int t = 0; t < TREES; t++) begin
         query_r[t] <= '0;
+        shadow_select_r[t] <= REGIONS'(1);
+        active_select_r[t] <= REGIONS'(1);
       end
       route_enabled_r <= 1'b0;
     end else begin
@@ -80,6 +88,10 @@ module sk_commit
       check_mask_r <= request_r.route ? LAST_TREE_BIT : request_r.tree_mask;
       for (int t = 0; t < TREES; t++) begin
         query_r[t] <= i_query_state[t];
+        for (int r = 0; r < REGIONS; r++) begin
+          shadow_select_r[t][r] <= i_query_state[t].shadow_region == REGION_W'(r);
+          active_select_r[t][r] <= i_query_state[t].active_region == REGION_W'(r);
+        end
       end
       route_enabled_r <= i_query_route_enabled;
     end
@@ -89,10 +101,12 @@ module sk_commit
   always_comb begin
     logic not_armed;
     logic region_busy;
+    logic kept;
     logic pending;
     logic conflict;
     not_armed = 1'b0;
     region_busy = 1'b0;
+    kept = 1'b0;
     pending = 1'b0;
     for (int t = 0; t < TREES; t++) begin
       if (check_mask_r[t]) begin
@@ -104,16 +118,14 @@ module sk_commit
             region_busy = 1'b1;
           end
           // the tree's own current region may be named again and stays active
+          kept = query_r[t].active_valid && query_r[t].active_region == query_r[t].shadow_region;
           for (int r = 0; r < REGIONS; r++) begin
-            if (query_r[t].shadow_region == REGION_W'(r)) begin
-              if (i_state[t][r] != REGION_FREE && !(query_r[t].active_valid &&
-                  query_r[t].active_region == query_r[t].shadow_region)) begin
-                region_busy = 1'b1;
-              end
-              if (i_pending[t][r]) begin
-                pending = 1'b1;
-              end
+            if (shadow_select_r[t][r] && i_state[t][r] != REGION_FREE && !kept) begin
+              region_busy = 1'b1;
             end
+          end
+          if (i_query_pending[t]) begin
+            pending = 1'b1;
           end
         end
       end
@@ -147,10 +159,16 @@ module sk_commit
 
   always_comb begin
     for (int t = 0; t < TREES; t++) begin
+      o_query_region[t] = query_r[t].shadow_region;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TREES; t++) begin
       o_activate[t] = success && check_mask_r[t] && query_r[t].shadow_valid;
-      o_activate_region[t] = query_r[t].shadow_region;
+      o_activate_select[t] = shadow_select_r[t];
       o_retire[t] = success && check_mask_r[t] && query_r[t].active_valid;
-      o_retire_region[t] = query_r[t].active_region;
+      o_retire_select[t] = active_select_r[t];
     end
   end
 
@@ -214,6 +232,22 @@ module sk_commit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evaluate_r.valid && evaluate_r.route |->
       ((o_activate | o_retire) & TREES'((1 << (TREES - 1)) - 1)) == '0);
+
+  logic [TREES-1:0][REGIONS-1:0] shadow_decode;
+  logic [TREES-1:0][REGIONS-1:0] active_decode;
+
+  always_comb begin
+    for (int t = 0; t < TREES; t++) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        shadow_decode[t][r] = query_r[t].shadow_region == REGION_W'(r);
+        active_decode[t][r] = query_r[t].active_region == REGION_W'(r);
+      end
+    end
+  end
+
+  a_select_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shadow_select_r == shadow_decode && active_select_r == active_decode);
 
   a_route_codes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -59,7 +59,9 @@ module sk_img_write
     input logic i_lookup_valid,
     input logic i_commit_evaluate,
     output logic [TREES-1:0][REGIONS-1:0] o_pending,
-    output logic [TREES-1:0][REGIONS-1:0] o_commit_pending,
+    input logic [REGION_W-1:0] i_query_region[TREES],
+    input logic [TREES-1:0][REGIONS-1:0] i_query_select,
+    output logic [TREES-1:0] o_query_pending,
 
     output img_row_t o_row,
     input logic i_row_ready,
@@ -484,11 +486,34 @@ module sk_img_write
     end
   end
 
+  // A commit reads only the region that each tree names, so the entries are
+  // compared with that region rather than decoded for every region and then
+  // selected, which missed the clock at 128 regions.
   always_comb begin
     for (int p = 0; p < TREES; p++) begin
-      for (int r = 0; r < REGIONS; r++) begin
-        o_commit_pending[p][r] = o_pending[p][r] || (held_r && peek_select_r[p][r]);
+      logic [REGION_W-1:0] region;
+      logic [BURSTS-1:0] busy;
+      logic peek_hit;
+      logic entry_hit;
+      region = i_query_region[p];
+      busy   = '0;
+      for (int g = 0; g < BUSY_GROUPS; g++) begin
+        if (32'(region) >> BUSY_LOG == g) begin
+          busy = entry_busy_r[p][g];
+        end
       end
+
+      peek_hit  = |(i_query_select[p] & peek_select_r[p]);
+
+      entry_hit = 1'b0;
+      for (int e = 0; e < BURSTS; e++) begin
+        if (busy[e] && entry_region_r[e] == region) begin
+          entry_hit = 1'b1;
+        end
+      end
+
+      o_query_pending[p] = {1'b0, region} < (REGION_W + 1)'(REGIONS) &&
+          ((taking || held_r) && peek_hit || entry_hit);
     end
   end
 

@@ -23,9 +23,9 @@ module sk_region_table
     output logic o_bounds_ok,
 
     input logic [TREES-1:0] i_activate,
-    input logic [REGION_W-1:0] i_activate_region[TREES],
+    input logic [TREES-1:0][REGIONS-1:0] i_activate_select,
     input logic [TREES-1:0] i_retire,
-    input logic [REGION_W-1:0] i_retire_region[TREES],
+    input logic [TREES-1:0][REGIONS-1:0] i_retire_select,
     input commit_evt_t i_commit_apply,
     input drain_t i_drain,
 
@@ -114,10 +114,10 @@ module sk_region_table
         endcase
 
         // a region named both new and retiring stays active
-        if (i_retire[p] && i_retire_region[p] == REGION_W'(r)) begin
+        if (i_retire[p] && i_retire_select[p][r]) begin
           state_nxt[p][r] = REGION_RETIRING;
         end
-        if (i_activate[p] && i_activate_region[p] == REGION_W'(r)) begin
+        if (i_activate[p] && i_activate_select[p][r]) begin
           state_nxt[p][r] = REGION_ACTIVE;
         end
       end
@@ -308,13 +308,13 @@ module sk_region_table
 
       a_activate_free :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_activate[p] && i_activate_region[p] == REGION_W'(r) |->
+          i_activate[p] && i_activate_select[p][r] |->
           !i_pending[p][r] && (state_r[p][r] == REGION_FREE ||
-          state_r[p][r] == REGION_ACTIVE && i_retire[p] && i_retire_region[p] == REGION_W'(r)));
+          state_r[p][r] == REGION_ACTIVE && i_retire[p] && i_retire_select[p][r]));
 
       a_retire_active :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_retire[p] && i_retire_region[p] == REGION_W'(r) |-> state_r[p][r] == REGION_ACTIVE);
+          i_retire[p] && i_retire_select[p][r] |-> state_r[p][r] == REGION_ACTIVE);
 
       a_bounds_change_free :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)

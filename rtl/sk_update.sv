@@ -91,7 +91,8 @@ module sk_update
 
   region_state_e state[TREES][REGIONS];
   logic [TREES-1:0][REGIONS-1:0] pending;
-  logic [TREES-1:0][REGIONS-1:0] commit_pending;
+  logic [REGION_W-1:0] query_region[TREES];
+  logic [TREES-1:0] query_pending;
 
   logic [TREE_W-1:0] lookup_pipeline;
   logic [REGION_W-1:0] lookup_region;
@@ -101,9 +102,9 @@ module sk_update
 
   logic commit_evaluate;
   logic [TREES-1:0] activate;
-  logic [REGION_W-1:0] activate_region[TREES];
+  logic [TREES-1:0][REGIONS-1:0] activate_select;
   logic [TREES-1:0] retire;
-  logic [REGION_W-1:0] retire_region[TREES];
+  logic [TREES-1:0][REGIONS-1:0] retire_select;
 
   img_row_t row;
   logic row_ready;
@@ -164,7 +165,9 @@ module sk_update
       .i_lookup_valid(lookup_valid),
       .i_commit_evaluate(commit_evaluate),
       .o_pending(pending),
-      .o_commit_pending(commit_pending),
+      .i_query_region(query_region),
+      .i_query_select(activate_select),
+      .o_query_pending(query_pending),
       .o_row(row),
       .i_row_ready(row_ready),
       .i_landed_count(landed_count),
@@ -194,9 +197,9 @@ module sk_update
       .o_bounds_done(o_bounds_done),
       .o_bounds_ok(o_bounds_ok),
       .i_activate(activate),
-      .i_activate_region(activate_region),
+      .i_activate_select(activate_select),
       .i_retire(retire),
-      .i_retire_region(retire_region),
+      .i_retire_select(retire_select),
       .i_commit_apply(o_commit_apply),
       .i_drain(i_drain),
       .i_region_pipeline(i_region_pipeline),
@@ -219,12 +222,13 @@ module sk_update
       .i_query_state(i_query_state),
       .i_query_route_enabled(i_query_route_enabled),
       .i_state(state),
-      .i_pending(commit_pending),
+      .o_query_region(query_region),
+      .i_query_pending(query_pending),
       .o_evaluate(commit_evaluate),
       .o_activate(activate),
-      .o_activate_region(activate_region),
+      .o_activate_select(activate_select),
       .o_retire(retire),
-      .o_retire_region(retire_region),
+      .o_retire_select(retire_select),
       .o_commit_rsp(o_commit_rsp),
       .o_commit_point(o_commit_point),
       .o_commit_apply(o_commit_apply),

@@ -135,9 +135,9 @@ module sk_reclaim_fv
   logic [TREES-1:0][REGIONS-1:0] pending;
   logic commit_evaluate;
   logic [TREES-1:0] activate;
-  logic [REGION_W-1:0] activate_region[TREES];
+  logic [TREES-1:0][REGIONS-1:0] activate_select;
   logic [TREES-1:0] retire;
-  logic [REGION_W-1:0] retire_region[TREES];
+  logic [TREES-1:0][REGIONS-1:0] retire_select;
   bounds_t lookup_bounds;
   logic lookup_valid;
   logic bounds_done;
@@ -146,7 +146,20 @@ module sk_reclaim_fv
   region_state_e region_state;
   logic [EPOCH_W-1:0] commit_epoch;
 
+  logic [REGION_W-1:0] query_region[TREES];
+  logic [TREES-1:0] query_pending;
+
   assign pending[0] = i_pending;
+
+  // the pending bit of the region that the commit names, as the image port gives it
+  always_comb begin
+    for (int t = 0; t < TREES; t++) begin
+      query_pending[t] = 1'b0;
+      for (int r = 0; r < REGIONS; r++) begin
+        if (query_region[t] == REGION_W'(r) && pending[t][r]) query_pending[t] = 1'b1;
+      end
+    end
+  end
 
   sk_region_table #(
       .TREES    (TREES),
@@ -167,9 +180,9 @@ module sk_reclaim_fv
       .o_bounds_done    (bounds_done),
       .o_bounds_ok      (bounds_ok),
       .i_activate       (activate),
-      .i_activate_region(activate_region),
+      .i_activate_select(activate_select),
       .i_retire         (retire),
-      .i_retire_region  (retire_region),
+      .i_retire_select  (retire_select),
       .i_commit_apply   (commit_apply),
       .i_drain          (drain),
       .i_region_pipeline('0),
@@ -192,12 +205,13 @@ module sk_reclaim_fv
       .i_query_state        (query_state),
       .i_query_route_enabled(query_route_enabled),
       .i_state              (state),
-      .i_pending            (pending),
+      .o_query_region       (query_region),
+      .i_query_pending      (query_pending),
       .o_evaluate           (commit_evaluate),
       .o_activate           (activate),
-      .o_activate_region    (activate_region),
+      .o_activate_select    (activate_select),
       .o_retire             (retire),
-      .o_retire_region      (retire_region),
+      .o_retire_select      (retire_select),
       .o_commit_rsp         (commit_rsp),
       .o_commit_point       (commit_point),
       .o_commit_apply       (commit_apply),
