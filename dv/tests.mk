@@ -5,6 +5,8 @@ TOP_PYPATH := dv/model dv/tests
 TOP_SMALL := PROFILES=4 TREES=1 LEAF_SIZE=8 RULES=2048 SPILL=16
 TOP_TWO_TREES := PROFILES=4 TREES=2 LEAF_SIZE=8 RULES=2048 SPILL=16
 TOP_WIDE := PROFILES=4 TREES=1 LEAF_SIZE=8 RULES=8192 SPILL=16
+# 40 regions per pipeline, so region indices above 31 exist in both trees
+TOP_MANY_REGIONS := PROFILES=20 TREES=2 LEAF_SIZE=8 RULES=2048 SPILL=16
 
 # name, python module, parameters
 define top_test
@@ -21,6 +23,8 @@ $(eval $(call top_test,top_lookup_ipv4,test_lookup_ipv4,$(TOP_SMALL)))
 $(eval $(call top_test,top_update_traffic,test_update_traffic,$(TOP_SMALL)))
 $(eval $(call top_test,top_commit_point,test_commit_point,$(TOP_SMALL)))
 $(eval $(call top_test,top_image_commit_race,test_image_commit_race,$(TOP_SMALL)))
+$(eval $(call top_test,top_commit_pending_cycle,test_commit_pending_cycle,$(TOP_SMALL)))
+$(eval $(call top_test,top_commit_pending_cycle_wide,test_commit_pending_cycle,$(TOP_MANY_REGIONS)))
 $(eval $(call top_test,top_commit_then_write,test_commit_then_write,$(TOP_SMALL)))
 $(eval $(call top_test,top_default_action_commit,test_default_action_commit,$(TOP_SMALL)))
 $(eval $(call top_test,top_bounds_overlap,test_bounds_overlap,$(TOP_TWO_TREES)))
