@@ -591,8 +591,12 @@ The pending view is built within the cycle that reads it, from flops alone.
 The region of the address being checked is decoded to one-hot when the address
 is taken, and whether each burst entry still has rows to land is kept in a
 flop for each pipeline and group of 32 regions, loaded from the entry's next
-count. A bounds write
-loads the bounds of its region from that region's own state and pending bit.
+count. A bounds write loads the bounds of its region from that region's own
+state and pending bit. A commit reads the view only for the region that each
+tree names. Every burst entry's region is compared with that region, and the
+address being checked counts through the and of its one-hot region with the
+commit's one-hot region, so no region is decoded and then selected on the way
+to the commit's result.
 
 The B response of a burst is offered, in address order, once all its beats
 have been taken and its entry reads zero in the same registers that the
@@ -602,9 +606,12 @@ this rule and show that a B response offered when the last report reaches the
 head lets such a commit be refused.
 
 A commit is evaluated in one cycle from the profile's descriptor states and the
-region table. A route commit is evaluated in the same way, with the route
-table's descriptor state standing in for the last pipeline's tree of a
-profile. At the commit point the new regions go ACTIVE and the old ones
+region table. The regions that the sampled states name, the new one and the
+current one of each tree, are decoded to one-hot as the states are sampled, a
+cycle before the evaluation, so the region's state, its pending bit and the
+region table's activate and retire all select from flops. A route commit is
+evaluated in the same way, with the route table's descriptor state standing
+in for the last pipeline's tree of a profile. At the commit point the new regions go ACTIVE and the old ones
 RETIRING, and one cycle later ``sk_root`` and ``sk_spill`` load the new
 root-visible state. At the second cycle the retired regions become DRAINING
 and record the new epoch. A DRAINING region becomes FREE when the root epoch

@@ -413,6 +413,16 @@ testbench ends a test at its first error.
    * - ``top_image_commit_race``
      - Image bursts one cycle before, in and after the commit that names
        their region, and a write held on a DRAINING region until it drains.
+   * - ``top_commit_pending_cycle``, ``top_commit_pending_cycle_wide``
+     - The cycles in which a commit finds its region's rows pending: image
+       address handshakes in every cycle from six before the COMMIT handshake
+       to four after the commit point, COMMIT handshakes from twelve cycles
+       before a burst's B to three after it, and commits evaluated in every
+       cycle around the release of a write held on a DRAINING region. A
+       REGION_STATE read in the evaluation cycle gives the unwritten rows that
+       decide each outcome. Bursts to another region, and in the wide run to
+       a region index 32 away and to the same index of the other tree, must
+       not refuse a commit. The wide run has 40 regions and two trees.
    * - ``top_retired_region_write``
      - A write to a region in the cycle after the commit that retired it.
    * - ``top_last_free_region``
