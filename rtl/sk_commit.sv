@@ -245,9 +245,19 @@ module sk_commit
     end
   end
 
-  a_select_decode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      shadow_select_r == shadow_decode && active_select_r == active_decode);
+  // a descriptor never written may hold unknown regions, so the selects are
+  // compared only where an evaluation reads them
+  for (genvar t = 0; t < TREES; t++) begin : g_assert_select
+    a_shadow_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        evaluate_r.valid && check_mask_r[t] && query_r[t].armed && query_r[t].shadow_valid |->
+        shadow_select_r[t] == shadow_decode[t]);
+
+    a_active_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        evaluate_r.valid && check_mask_r[t] && query_r[t].armed && query_r[t].active_valid |->
+        active_select_r[t] == active_decode[t]);
+  end
 
   a_route_codes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
