@@ -427,14 +427,37 @@ module sk_stats
 
     always_comb begin
       packet_sum = '0;
-      byte_sum   = '0;
       any_flags  = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         packet_sum += PACKET_SUM_W'(held_packets_r[lane]);
-        byte_sum += BYTE_SUM_W'(held_bytes_r[lane]);
         any_flags |= held_flags_r[lane];
       end
     end
+
+    // The byte sum is added in two halves, the upper one once for every carry
+    // that the lower half can pass up, because synthesis built one carry chain
+    // over all 41 bits that missed the clock.
+    localparam int CARRY_W = $clog2(LANES);
+    localparam int LOW_W = BYTE_W / 2;
+    localparam int HIGH_W = BYTE_W - LOW_W;
+
+    logic [ LOW_W+CARRY_W-1:0] low_sum;
+    logic [HIGH_W+CARRY_W-1:0] high_sum[LANES];
+
+    always_comb begin
+      low_sum = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        low_sum += (LOW_W + CARRY_W)'(held_bytes_r[lane][LOW_W-1:0]);
+      end
+      for (int carry = 0; carry < LANES; carry++) begin
+        high_sum[carry] = (HIGH_W + CARRY_W)'(carry);
+        for (int lane = 0; lane < LANES; lane++) begin
+          high_sum[carry] += (HIGH_W + CARRY_W)'(held_bytes_r[lane][BYTE_W-1:LOW_W]);
+        end
+      end
+    end
+
+    assign byte_sum = {high_sum[low_sum[LOW_W+:CARRY_W]], low_sum[LOW_W-1:0]};
 
     assign packet_full = (packet_sum > PACKET_SUM_W'(PACKET_MAX));
     assign byte_full = (byte_sum > BYTE_SUM_W'(BYTE_MAX));
