@@ -551,6 +551,23 @@ module sk_reclaim_fv
   a_descriptors :
   assert property (@(posedge i_clk) !i_rst_n || &profile_ok && unique_ok && query_ok);
 
+  // the commit's one-hot region selects follow its sampled descriptor states
+  logic select_ok;
+
+  always_comb begin
+    select_ok = 1'b1;
+    for (int r = 0; r < REGIONS; r++) begin
+      if (u_commit.shadow_select_r[0][r] != (u_commit.query_r[0].shadow_region == REGION_W'(r)) ||
+          u_commit.active_select_r[0][r] != (u_commit.query_r[0].active_region == REGION_W'(r)))
+      begin
+        select_ok = 1'b0;
+      end
+    end
+  end
+
+  a_commit_selects :
+  assert property (@(posedge i_clk) !i_rst_n || select_ok);
+
   // route commits and route selects are tied off in this harness
   logic route_idle;
 
