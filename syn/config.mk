@@ -36,6 +36,9 @@ export PDN_TCL = $(abspath $(SK_SYN_DIR)$(PNR_PDN))
 endif
 export GDS_ALLOW_EMPTY = fake.*
 
+# one tie cell for each constant of a macro, in place of one for each pin
+export POST_FLOORPLAN_TCL = $(abspath $(SK_SYN_DIR)macro_ties.tcl)
+
 # floorplan
 export CORE_MARGIN = 2
 ifneq ($(PNR_DIE),)
