@@ -15,6 +15,19 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# ports without a minimum or maximum delay, unclocked registers, untimed
+# endpoints and loops, one warning line for each kind found
+set gaps [file join $::env(REPORTS_DIR) 6_constraint_gaps.rpt]
+check_setup -no_input_delay -no_output_delay -no_clock -unconstrained_endpoints -loops \
+  -multiple_clock -generated_clocks > $gaps
+set stream [open $gaps]
+set warnings [split [string trim [read $stream]] "\n"]
+close $stream
+append_line $report "constraint gaps [llength $warnings]"
+foreach warning $warnings {
+  append_line $report "gap $warning"
+}
+
 set routed 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

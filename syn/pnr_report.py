@@ -13,6 +13,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
 NETS = re.compile(r"^signal nets routed (\d+) unrouted (\d+)$")
+GAPS = re.compile(r"^constraint gaps (\d+)$")
 SECTION = re.compile(r"^corner (\S+) (max|min)$")
 
 
@@ -43,7 +44,10 @@ def metric(metrics, path, key):
 
 def corner_figures(path):
     slacks = {}
+    violated = set()
     nets = None
+    gaps = None
+    gap_lines = []
     section = None
     for line in read_text(path):
         match = SECTION.match(line)
@@ -54,13 +58,24 @@ def corner_figures(path):
         if match:
             nets = (int(match.group(1)), int(match.group(2)))
             continue
-        # one worst path for each clock group of the section
+        match = GAPS.match(line)
+        if match:
+            gaps = int(match.group(1))
+            section = None
+            continue
+        if line.startswith("gap "):
+            gap_lines.append(line[4:].strip())
+            continue
+        # one worst path for each clock group of the section; a slack that
+        # rounds to 0.0 may still be VIOLATED
         match = SLACK.match(line)
         if match:
             if section is None:
                 raise ReportError(f"{path}: slack line outside a corner section: {line.strip()}")
             slack = float(match.group(1))
             slacks[section] = min(slacks.get(section, slack), slack)
+            if match.group(2) == "VIOLATED":
+                violated.add(section)
         elif "No paths found" in line:
             raise ReportError(f"{path}: no path in section {section}")
     for corner in CORNERS:
@@ -69,7 +84,11 @@ def corner_figures(path):
                 raise ReportError(f"{path}: no {delay} slack at corner {corner}")
     if nets is None:
         raise ReportError(f"{path}: no count of routed nets")
-    return slacks, nets
+    if gaps is None:
+        raise ReportError(f"{path}: no count of constraint gaps")
+    if gaps != len(gap_lines):
+        raise ReportError(f"{path}: {gaps} constraint gaps counted, {len(gap_lines)} listed")
+    return slacks, violated, nets, gap_lines
 
 
 def drc_count(path):
@@ -97,7 +116,7 @@ def run_figures(folder):
     name = folder.name
     reports = folder / "flow" / "reports" / "asap7" / name / "base"
     logs = folder / "flow" / "logs" / "asap7" / name / "base"
-    slacks, (routed, unrouted) = corner_figures(reports / "6_corners.rpt")
+    slacks, violated, (routed, unrouted), gaps = corner_figures(reports / "6_corners.rpt")
     drc = drc_count(reports / "5_route_drc.rpt")
     route_json = logs / "5_2_route.json"
     drc_metric = metric(read_metrics(route_json), route_json, "detailedroute__route__drc_errors")
@@ -119,6 +138,8 @@ def run_figures(folder):
         "unrouted": unrouted,
         "drc": drc,
         "slacks": slacks,
+        "violated": violated,
+        "gaps": gaps,
         "minutes": minutes,
     }
 
@@ -143,7 +164,10 @@ def main(folders):
             f" {slacks[('WC', 'max')]:>9.1f} {slacks[('WC', 'min')]:>8.1f}"
             f" {slacks[('BC', 'max')]:>9.1f} {slacks[('BC', 'min')]:>8.1f} {minutes:>8}"
         )
-        if figures["unrouted"] or figures["drc"] or min(slacks.values()) < 0:
+        for gap in figures["gaps"]:
+            print(f"{figures['run']:<9}  constraint gap: {gap}")
+        if (figures["unrouted"] or figures["drc"] or min(slacks.values()) < 0
+                or figures["violated"] or figures["gaps"]):
             print(f"{figures['run']:<9}  misses a criterion")
             missed = True
     print("cells after synthesis, slack in ps at 2353 ps, minutes from synthesis to the routed netlist")

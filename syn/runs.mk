@@ -177,10 +177,7 @@ PNR_DIE_merge_lanes2 := $(PNR_DIE_merge)
 
 # The four meter banks stand two by two on a die twice as wide and high as
 # that of the meter run, each in two pairs of columns four high and placed at
-# the settings of that run. The run does not route clean yet. Placed so, the
-# router left 2,488 violations at the pin sides, and with each bank in one
-# pair of columns, eight high, at the settings of the two-lane statistics run,
-# it left 1,963 on a 300 um die and 1,854 on a 400 um die.
+# the settings of that run.
 PNR_TOP_meter_lanes2 := sk_meter
 PNR_PARAMS_meter_lanes2 = $(call pnr_pass,RULES LANES,$(PNR_LANES_CFG))
 PNR_DIE_meter_lanes2 := $(shell expr 2 \* $(PNR_DIE_meter))
