@@ -109,7 +109,8 @@ GATE_TIMEOUT ?= 3600
 # identity check reads them back from CONFIG.
 GATE_HEADER_VALUES = $(foreach param,$(GATE_PARAMS),-e 's/^parameter int $(firstword $(subst =, ,$(param))) = .*/parameter int $(param)/')
 
-$(GATE_NETLIST): $(RTL_FILES) $(SYNTH_SDC)
+$(GATE_NETLIST): $(RTL_FILES) $(RTL_LIST) $(SYNTH_SDC) tools/synth.tcl tools/synth_read.tcl \
+	tools/synth_reports.tcl tools/pnr.mk
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/synth
 	@echo "gate: synthesis of sk_acl_top $(GATE_PARAMS)"
