@@ -1,5 +1,6 @@
 # layout runs, one unit each, at the parameters that configuration PNR_CFG
-# gives the unit; every unit module of sk_acl_top is inside one run
+# gives the unit; every unit module of sk_acl_top is inside one run, and the
+# few registers of sk_lane and sk_tree themselves are in none
 
 PNR_CFG := small
 PNR_RUNS := csr keyline spill leaf split resq root merge ingress stats cut update ecc meter
