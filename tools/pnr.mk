@@ -109,8 +109,19 @@ GATE_TIMEOUT ?= 3600
 # identity check reads them back from CONFIG.
 GATE_HEADER_VALUES = $(foreach param,$(GATE_PARAMS),-e 's/^parameter int $(firstword $(subst =, ,$(param))) = .*/parameter int $(param)/')
 
-$(GATE_NETLIST): $(RTL_FILES) $(RTL_LIST) $(SYNTH_SDC) tools/synth.tcl tools/synth_read.tcl \
-	tools/synth_reports.tcl tools/pnr.mk
+# The parameters are kept in a file that changes only when they do, so that
+# the netlist is synthesized again at a new configuration.
+GATE_PARAMS_FILE = $(BUILD)/gate.params
+
+$(GATE_PARAMS_FILE): FORCE
+	@mkdir -p $(@D)
+	@echo '$(GATE_PARAMS)' | cmp -s - $@ || echo '$(GATE_PARAMS)' > $@
+
+.PHONY: FORCE
+FORCE:
+
+$(GATE_NETLIST): $(RTL_FILES) $(RTL_LIST) $(SYNTH_SDC) $(GATE_PARAMS_FILE) tools/synth.tcl \
+	tools/synth_read.tcl tools/synth_reports.tcl tools/pnr.mk
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/synth
 	@echo "gate: synthesis of sk_acl_top $(GATE_PARAMS)"
